@@ -68,7 +68,13 @@ module uk_csr
     input logic [NumPorts-1:0] tx_csr_status_valid_i,
     // Reports are counted per port, the code is not kept.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [NumPorts-1:0][StatusCodeWidth-1:0] tx_csr_status_code_i
+    input logic [NumPorts-1:0][StatusCodeWidth-1:0] tx_csr_status_code_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // INJECTION AND EJECTION LINK EVENTS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input uk_link_event_t [NumPorts-1:0] tx_csr_event_i,
+    input uk_link_event_t [NumPorts-1:0] rx_csr_event_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 

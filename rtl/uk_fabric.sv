@@ -25,6 +25,9 @@ module uk_fabric
     input  logic [  NumBoxes-1:0]               fault_fabric_stagem_enable_i,
     input  logic [  NumBoxes-1:0]               fault_fabric_stage0_bypass_i,
     input  logic [    LogPorts:0][NumPorts-1:0] fault_fabric_dead_i,
+    input  logic [  NumBoxes-1:0]               fault_fabric_stagem_fault_i,  // cut, not drained
+    input  logic [  NumPorts-1:0][GenWidth-1:0] fault_fabric_gen_i,
+    output logic [  NumPorts-1:0]               fabric_fault_stale_o,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [  NumBoxes-1:0]               fabric_all_stagem_active_o,
     output logic [  NumBoxes-1:0]               fabric_all_stage0_active_o,
@@ -419,7 +422,8 @@ module uk_fabric
     assign link_event[0][label] = '{
             parity: 1'b0,
             misroute: 1'b0,
-            watchdog: box_out_watchdog[0][label] && !box_out_resync[0][label]
+            watchdog: box_out_watchdog[0][label] && !box_out_resync[0][label],
+            overflow: 1'b0
         };
 
     for (genvar level = 1; level < StageM; level++) begin : g_level
@@ -432,7 +436,8 @@ module uk_fabric
       assign link_event[level][label] = '{
               parity: box_in_parity_error[level-1][label] && receiver_in_path,
               misroute: box_in_misroute[level-1][label] && receiver_in_path,
-              watchdog: box_out_watchdog[level][label] && !box_out_resync[level][label]
+              watchdog: box_out_watchdog[level][label] && !box_out_resync[level][label],
+              overflow: 1'b0
           };
     end
 
@@ -449,7 +454,8 @@ module uk_fabric
             stagem_in_path[Box]
             &&
             stagem_connect[Box],
-            watchdog: box_out_watchdog[StageM][label] && !box_out_resync[StageM][label]
+            watchdog: box_out_watchdog[StageM][label] && !box_out_resync[StageM][label],
+            overflow: 1'b0
         };
   end
 
@@ -516,5 +522,7 @@ module uk_fabric
       .region_drained_o(fabric_part_drained_o),
       .mcast_present_o (fabric_part_mcast_present_o)
   );
+
+  assign fabric_fault_stale_o = '0;
 
 endmodule

@@ -28,6 +28,7 @@ module uk_fault_mgr
     input  logic                 part_fault_region_valid_i,
     input  logic [AddrWidth-1:0] part_fault_region_base_i,
     input  logic [AddrWidth-1:0] part_fault_region_mask_i,
+    input  logic                 part_fault_switch_i,  // region masks switched this cycle
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                 fault_part_abort_o,
 
@@ -35,7 +36,13 @@ module uk_fault_mgr
     /* verilator lint_off UNUSEDSIGNAL */
     input uk_link_event_t [  LogPorts:0][NumPorts-1:0] fabric_fault_event_i,
     input uk_link_event_t [NumPorts-1:0]               rx_fault_event_i,
+    input uk_link_event_t [NumPorts-1:0]               tx_fault_event_i,
     input logic                                        fabric_fault_switch_done_i,
+
+    // Heads of the previous generation still held, per port label
+    input logic [NumPorts-1:0] fabric_fault_stale_i,
+    input logic [NumPorts-1:0] tx_fault_stale_i,
+    input logic [NumPorts-1:0] rx_fault_stale_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // PUBLICATION
@@ -44,6 +51,7 @@ module uk_fault_mgr
     output logic      [ NumBoxes-1:0]               fault_all_stage0_bypass_o,
     output logic      [ NumPorts-1:0][GenWidth-1:0] fault_all_gen_o,
     output logic      [   LogPorts:0][NumPorts-1:0] fault_fabric_dead_o,
+    output logic      [ NumBoxes-1:0]               fault_fabric_stagem_fault_o,
 
     // STATUS
     output logic [NumPairs-1:0] fault_csr_criterion_fail_o,
@@ -342,5 +350,7 @@ module uk_fault_mgr
     end
     return result;
   endfunction
+
+  assign fault_fabric_stagem_fault_o = '0;
 
 endmodule

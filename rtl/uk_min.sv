@@ -105,6 +105,7 @@ module uk_min
   logic [1:0]                         part_csr_error_code;
   logic                               part_fault_region_valid;
   logic                               fault_part_abort;
+  logic                               part_fault_switch;
 
   logic                                 csr_fault_commit;
   uk_label_t [NumLabels-1:0]            csr_fault_labels;
@@ -116,6 +117,7 @@ module uk_min
   logic [NumBoxes-1:0]                  fault_all_stage0_bypass;
   logic [NumPorts-1:0][GenWidth-1:0]    fault_all_gen;
   logic [LogPorts:0][NumPorts-1:0]      fault_fabric_dead;
+  logic [NumBoxes-1:0]                  fault_fabric_stagem_fault;
   logic [NumLabels*(NumLabels-1)/2-1:0] fault_csr_criterion_fail;
   logic                                 fault_csr_cube0_lost;
   logic                                 fault_csr_overflow;
@@ -126,6 +128,10 @@ module uk_min
 
   uk_link_event_t [LogPorts:0][NumPorts-1:0] fabric_fault_event;
   uk_link_event_t [NumPorts-1:0]             rx_fault_event;
+  uk_link_event_t [NumPorts-1:0]             tx_fault_event;
+  logic [NumPorts-1:0]                       fabric_fault_stale;
+  logic [NumPorts-1:0]                       tx_fault_stale;
+  logic [NumPorts-1:0]                       rx_fault_stale;
   logic [LogPorts:0][NumBoxes-1:0][1:0]      fabric_csr_firewall;
   logic [LogPorts:0][NumBoxes-1:0][1:0]      fabric_csr_overflow;
 
@@ -167,6 +173,8 @@ module uk_min
         .fault_tx_stage0_bypass_i(fault_all_stage0_bypass),
         .fabric_tx_stagem_active_i(fabric_all_stagem_active),
         .fault_tx_gen_i       (fault_all_gen[port]),
+        .tx_fault_event_o     (tx_fault_event[port]),
+        .tx_fault_stale_o     (tx_fault_stale[port]),
         .csr_tx_cfg_i         (csr_all_cfg)
     );
 
@@ -192,7 +200,8 @@ module uk_min
         .rx_part_idle_o       (rx_part_idle[port]),
         .rx_part_mcast_present_o(rx_part_mcast_present[port]),
         .fault_rx_gen_i       (fault_all_gen[port]),
-        .rx_fault_event_o     (rx_fault_event[port])
+        .rx_fault_event_o     (rx_fault_event[port]),
+        .rx_fault_stale_o     (rx_fault_stale[port])
     );
   end
 
@@ -212,6 +221,9 @@ module uk_min
       .fault_fabric_stagem_enable_i(fault_all_stagem_enable),
       .fault_fabric_stage0_bypass_i(fault_all_stage0_bypass),
       .fault_fabric_dead_i       (fault_fabric_dead),
+      .fault_fabric_stagem_fault_i(fault_fabric_stagem_fault),
+      .fault_fabric_gen_i        (fault_all_gen),
+      .fabric_fault_stale_o      (fabric_fault_stale),
       .fabric_all_stagem_active_o(fabric_all_stagem_active),
       .fabric_all_stage0_active_o(fabric_all_stage0_active),
       .fabric_fault_switch_done_o(fabric_fault_switch_done),
@@ -241,15 +253,21 @@ module uk_min
       .part_fault_region_valid_i (part_fault_region_valid),
       .part_fault_region_base_i  (part_fabric_region_base),
       .part_fault_region_mask_i  (part_fabric_region_mask),
+      .part_fault_switch_i       (part_fault_switch),
       .fault_part_abort_o        (fault_part_abort),
       .fabric_fault_event_i      (fabric_fault_event),
       .rx_fault_event_i          (rx_fault_event),
+      .tx_fault_event_i          (tx_fault_event),
+      .fabric_fault_stale_i      (fabric_fault_stale),
+      .tx_fault_stale_i          (tx_fault_stale),
+      .rx_fault_stale_i          (rx_fault_stale),
       .fabric_fault_switch_done_i(fabric_fault_switch_done),
       .fault_all_labels_o        (fault_all_labels),
       .fault_all_stagem_enable_o (fault_all_stagem_enable),
       .fault_all_stage0_bypass_o (fault_all_stage0_bypass),
       .fault_all_gen_o           (fault_all_gen),
       .fault_fabric_dead_o       (fault_fabric_dead),
+      .fault_fabric_stagem_fault_o(fault_fabric_stagem_fault),
       .fault_csr_criterion_fail_o(fault_csr_criterion_fail),
       .fault_csr_cube0_lost_o    (fault_csr_cube0_lost),
       .fault_csr_overflow_o      (fault_csr_overflow),
@@ -279,6 +297,7 @@ module uk_min
       .part_fabric_region_base_o(part_fabric_region_base),
       .part_fabric_region_mask_o(part_fabric_region_mask),
       .part_fault_region_valid_o(part_fault_region_valid),
+      .part_fault_switch_o      (part_fault_switch),
       .fabric_part_drained_i    (fabric_part_drained),
       .fault_part_abort_i       (fault_part_abort),
       .tx_part_token_request_i  (tx_part_token_request),
@@ -334,7 +353,9 @@ module uk_min
       .fabric_csr_firewall_i     (fabric_csr_firewall),
       .fabric_csr_overflow_i     (fabric_csr_overflow),
       .tx_csr_status_valid_i     (tx_tile_status_valid_o),
-      .tx_csr_status_code_i      (tx_tile_status_code_o)
+      .tx_csr_status_code_i      (tx_tile_status_code_o),
+      .tx_csr_event_i            (tx_fault_event),
+      .rx_csr_event_i            (rx_fault_event)
   );
 
 endmodule

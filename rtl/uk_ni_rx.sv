@@ -32,7 +32,8 @@ module uk_ni_rx
     output logic                          rx_part_idle_o,
     output logic                          rx_part_mcast_present_o,
     input  logic           [GenWidth-1:0] fault_rx_gen_i,
-    output uk_link_event_t                rx_fault_event_o
+    output uk_link_event_t                rx_fault_event_o,
+    output logic                          rx_fault_stale_o  // unchecked head of the previous generation
 );
 
   localparam int unsigned AckQueueDepth = 4;
@@ -550,6 +551,7 @@ module uk_ni_rx
       event_q.parity <= link_parity_event;
       event_q.misroute <= misroute_out;
       event_q.watchdog <= 1'b0;
+      event_q.overflow <= 1'b0;
       misroute_pending_q <= misroute_pending_d;
     end
   end
@@ -584,5 +586,7 @@ module uk_ni_rx
   assign unused_status = ^{data_overflow, ack_overflow, data_count, ack_count, ack_queue_overflow,
                            ack_queue_credit, ack_head.mcast, link_header, head_header.path,
                            head_header.retransmit, ack_header.path, ack_header.resync};
+
+  assign rx_fault_stale_o = 1'b0;
 
 endmodule

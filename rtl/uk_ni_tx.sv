@@ -45,6 +45,8 @@ module uk_ni_tx
     input logic      [ NumBoxes-1:0] fault_tx_stage0_bypass_i,
     input logic      [ NumBoxes-1:0] fabric_tx_stagem_active_i,
     input logic      [ GenWidth-1:0] fault_tx_gen_i,
+    output uk_link_event_t           tx_fault_event_o,  // injection link watchdog
+    output logic                     tx_fault_stale_o,  // queued head of the previous generation
     /* verilator lint_off UNUSEDSIGNAL */
     // Fault threshold and leak period belong to the fault manager.
     input uk_cfg_t                   csr_tx_cfg_i
@@ -437,5 +439,8 @@ module uk_ni_tx
 
   // PARTITION CONTROL
   assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;
+
+  assign tx_fault_event_o = '0;
+  assign tx_fault_stale_o = 1'b0;
 
 endmodule

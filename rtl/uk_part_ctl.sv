@@ -36,6 +36,7 @@ module uk_part_ctl
     output logic [AddrWidth-1:0] part_fabric_region_base_o,
     output logic [AddrWidth-1:0] part_fabric_region_mask_o,
     output logic                 part_fault_region_valid_o,
+    output logic                 part_fault_switch_o,  // region masks switched this cycle
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 fabric_part_drained_i,
     input  logic                 fault_part_abort_i,
@@ -93,6 +94,7 @@ module uk_part_ctl
   assign part_fabric_region_mask_o = region_mask_q;
   assign part_tx_hold_o            = '0;
   assign part_fault_region_valid_o = 1'b0;
+  assign part_fault_switch_o       = 1'b0;
 
   // REGION CHECK
   // A port of the region passes when its current and its new partition lie inside the

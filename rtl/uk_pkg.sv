@@ -93,6 +93,7 @@ package uk_pkg;
     logic parity;
     logic misroute;
     logic watchdog;
+    logic overflow;  // flit dropped at a full FIFO
   } uk_link_event_t;
 
   // INGRESS STATUS
