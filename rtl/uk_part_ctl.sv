@@ -1,10 +1,19 @@
-// Partition control: active free-bit masks, forced-straight boxes and multicast tokens.
+// Partition control: active free-bit masks, forced-straight boxes, reconfiguration and tokens.
 module uk_part_ctl
   import uk_pkg::*;
 #(
     parameter  int unsigned NumPorts = 64,
+    // Consecutive quiet cycles of the held region before the switch. The fabric's drain bit
+    // describes the region four and three cycles ago, so the ports must have been idle
+    // since then as well.
+    parameter  int unsigned QuietCycles = 5,
+    // Cycles the region stays held after the switch, covering the fault manager's
+    // publication of the region's enables and generations.
+    parameter  int unsigned SettleCycles = 8,
     localparam int unsigned LogPorts = $clog2(NumPorts),
-    localparam int unsigned NumBoxes = NumPorts / 2
+    localparam int unsigned NumBoxes = NumPorts / 2,
+    localparam int unsigned QuietWidth = $clog2(QuietCycles),
+    localparam int unsigned SettleWidth = $clog2(SettleCycles)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,10 +23,7 @@ module uk_part_ctl
     input  logic                                 csr_part_command_valid_i,
     input  logic [ AddrWidth-1:0]                csr_part_region_base_i,
     input  logic [ AddrWidth-1:0]                csr_part_region_mask_i,
-    // The hold, drain and timeout sequence for commands under traffic uses these later.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [TimerWidth-1:0]                csr_part_timeout_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                 part_csr_busy_o,
     output logic                                 part_csr_done_o,
     output logic                                 part_csr_error_o,
@@ -29,18 +35,14 @@ module uk_part_ctl
 
     // QUIESCE AND DRAIN
     output logic [ NumPorts-1:0] part_tx_hold_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ NumPorts-1:0] tx_part_idle_i,
     input  logic [ NumPorts-1:0] rx_part_idle_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [AddrWidth-1:0] part_fabric_region_base_o,
     output logic [AddrWidth-1:0] part_fabric_region_mask_o,
     output logic                 part_fault_region_valid_o,
     output logic                 part_fault_switch_o,  // region masks switched this cycle
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 fabric_part_drained_i,
     input  logic                 fault_part_abort_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // MULTICAST TOKEN
     input  logic [NumPorts-1:0] tx_part_token_request_i,
@@ -51,58 +53,64 @@ module uk_part_ctl
 );
 
   localparam logic [AddrWidth-1:0] AllFree = '1;
-  localparam logic [1:0] ErrorInvalid = 2'd1;
+  localparam logic [AddrWidth-1:0] PortBits = AddrWidth'((1 << LogPorts) - 1);
 
   typedef enum logic [1:0] {
-    COMMAND_IDLE,
-    COMMAND_CHECK,
-    COMMAND_APPLY
-  } uk_command_state_e;
+    ERROR_NONE    = 2'd0,
+    ERROR_REGION  = 2'd1,
+    ERROR_TIMEOUT = 2'd2,
+    ERROR_ABORT   = 2'd3
+  } uk_part_error_e;
 
-  // COMMAND SEQUENCE
-  // Commands switch at once. The hold, drain and timeout steps come with switching under
-  // traffic, so for now no region is held or announced to the fault manager.
-  uk_command_state_e command_state_q;
+  typedef enum logic [1:0] {
+    PART_IDLE,
+    PART_CHECK,
+    PART_DRAIN,
+    PART_SETTLE
+  } uk_part_state_e;
+
+  // REGION
+  uk_part_state_e       state_q;
   logic [AddrWidth-1:0] region_base_q;
   logic [AddrWidth-1:0] region_mask_q;
+  logic                 command_accept;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      command_state_q <= COMMAND_IDLE;
-    end else begin
-      case (command_state_q)
-        COMMAND_IDLE:  if (csr_part_command_valid_i) command_state_q <= COMMAND_CHECK;
-        COMMAND_CHECK: command_state_q <= COMMAND_APPLY;
-        COMMAND_APPLY: command_state_q <= COMMAND_IDLE;
-        default:       command_state_q <= COMMAND_IDLE;
-      endcase
-    end
-  end
+  assign command_accept = (state_q == PART_IDLE) && csr_part_command_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       region_base_q <= '0;
       region_mask_q <= '0;
-    end else if ((command_state_q == COMMAND_IDLE) && csr_part_command_valid_i) begin
+    end else if (command_accept) begin
       region_base_q <= csr_part_region_base_i;
       region_mask_q <= csr_part_region_mask_i;
     end
   end
 
-  assign part_csr_busy_o           = (command_state_q != COMMAND_IDLE);
-  assign part_fabric_region_base_o = region_base_q;
-  assign part_fabric_region_mask_o = region_mask_q;
-  assign part_tx_hold_o            = '0;
-  assign part_fault_region_valid_o = 1'b0;
-  assign part_fault_switch_o       = 1'b0;
+  logic [NumPorts-1:0] in_region;
+  logic [LogPorts:0][NumBoxes-1:0] box_inside;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      in_region[port] = (((AddrWidth'(port) ^ region_base_q) & ~region_mask_q & PortBits) == '0);
+    end
+    box_inside = '0;
+    for (int unsigned stage = 1; stage < LogPorts; stage++) begin
+      for (int unsigned box = 0; box < NumBoxes; box++) begin
+        box_inside[stage][box] = in_region[upper_label(stage, box)] &&
+            in_region[upper_label(stage, box) | (32'd1 << stage)];
+      end
+    end
+  end
 
   // REGION CHECK
   // A port of the region passes when its current and its new partition lie inside the
   // region, its new mask leaves bit 0 free, and every neighbour across a new free bit
-  // carries the same new mask (so the new masks form whole partitions).
-  logic [NumPorts-1:0] in_region;
-  logic [NumPorts-1:0] port_ok_d;
-  logic [NumPorts-1:0] port_ok_q;
+  // carries the same new mask, so the new masks form whole partitions. The shadow masks
+  // are stable from the go to the end of the command, because the register block
+  // refuses writes to them while the command is busy.
+  logic [NumPorts-1:0] port_ok;
+  logic                region_ok;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -110,7 +118,6 @@ module uk_part_ctl
       logic neighbours_agree;
       int unsigned neighbour;
       new_mask = csr_part_free_mask_i[port];
-      in_region[port] = (((AddrWidth'(port) ^ region_base_q) & ~region_mask_q) == '0);
       neighbours_agree = 1'b1;
       for (int unsigned bit_index = 0; bit_index < LogPorts; bit_index++) begin
         neighbour = port ^ (32'd1 << bit_index);
@@ -118,37 +125,126 @@ module uk_part_ctl
           neighbours_agree = 1'b0;
         end
       end
-      port_ok_d[port] = !in_region[port] ||
-          (((part_all_free_mask_o[port] & ~region_mask_q) == '0) &&
-           ((new_mask & ~region_mask_q) == '0) && new_mask[0] && neighbours_agree);
+      port_ok[port] = !in_region[port] ||
+          (((part_all_free_mask_o[port] & ~region_mask_q & PortBits) == '0) &&
+           ((new_mask & ~region_mask_q & PortBits) == '0) && new_mask[0] && neighbours_agree);
+    end
+  end
+
+  assign region_ok = &port_ok;
+
+  // DRAIN WAIT
+  logic [NumPorts-1:0]   hold_q;
+  logic [NumPorts-1:0]   token_busy;
+  logic                  region_quiet;
+  logic                  quiet_ready;
+  logic [QuietWidth-1:0] quiet_count_q;
+  logic [TimerWidth-1:0] wait_count_q;
+  logic                  abort;
+  logic                  timeout;
+  logic                  switch_go;
+
+  assign region_quiet = &(~hold_q | (tx_part_idle_i & rx_part_idle_i & ~token_busy));
+  assign quiet_ready = region_quiet && (quiet_count_q == QuietWidth'(QuietCycles - 1));
+
+  assign abort = (state_q == PART_DRAIN) && fault_part_abort_i;
+  assign timeout = (state_q == PART_DRAIN) && (csr_part_timeout_i != '0) &&
+      (wait_count_q >= csr_part_timeout_i);
+  assign switch_go = (state_q == PART_DRAIN) && quiet_ready && fabric_part_drained_i &&
+      !abort && !timeout;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_count_q <= '0;
+    end else if ((state_q != PART_DRAIN) || !region_quiet) begin
+      quiet_count_q <= '0;
+    end else if (!quiet_ready) begin
+      quiet_count_q <= quiet_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      port_ok_q <= '0;
-    end else if (command_state_q == COMMAND_CHECK) begin
-      port_ok_q <= port_ok_d;
+      wait_count_q <= '0;
+    end else if (state_q != PART_DRAIN) begin
+      wait_count_q <= '0;
+    end else if (wait_count_q != '1) begin
+      wait_count_q <= wait_count_q + 1'b1;
     end
   end
 
-  // ACTIVE MASKS AND FORCED BOXES
-  // The shadow masks cannot change while the command is busy, because the register
-  // block refuses those writes.
-  logic apply;
-  logic [NumPorts-1:0][AddrWidth-1:0] free_mask_d;
-  logic [LogPorts:0][NumBoxes-1:0] forced_d;
+  // SEQUENCE
+  logic [SettleWidth-1:0] settle_count_q;
+  logic                   settle_end;
+  logic                   drain_start;
 
-  assign apply = (command_state_q == COMMAND_APPLY) && (&port_ok_q);
+  assign settle_end  = (state_q == PART_SETTLE) && (settle_count_q == SettleWidth'(SettleCycles - 1));
+  assign drain_start = (state_q == PART_CHECK) && region_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PART_IDLE;
+    end else begin
+      unique case (state_q)
+        PART_IDLE:   if (command_accept) state_q <= PART_CHECK;
+        PART_CHECK:  state_q <= region_ok ? PART_DRAIN : PART_IDLE;
+        PART_DRAIN: begin
+          if (abort || timeout) begin
+            state_q <= PART_IDLE;
+          end else if (switch_go) begin
+            state_q <= PART_SETTLE;
+          end
+        end
+        PART_SETTLE: if (settle_end) state_q <= PART_IDLE;
+        default:     state_q <= PART_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_count_q <= '0;
+    end else if (state_q != PART_SETTLE) begin
+      settle_count_q <= '0;
+    end else begin
+      settle_count_q <= settle_count_q + 1'b1;
+    end
+  end
+
+  // INGRESS HOLD
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (drain_start) begin
+      hold_q <= in_region;
+    end else if (abort || timeout || settle_end) begin
+      hold_q <= '0;
+    end
+  end
+
+  assign part_tx_hold_o            = hold_q;
+  assign part_csr_busy_o           = (state_q != PART_IDLE);
+  assign part_fabric_region_base_o = region_base_q;
+  assign part_fabric_region_mask_o = region_mask_q;
+  assign part_fault_region_valid_o = (state_q == PART_DRAIN);
+
+  // ACTIVE MASKS AND FORCED BOXES
+  // Only boxes with both links in the region are rewritten. A box with one link outside
+  // has bit i fixed on both sides before and after a valid command anyway.
+  logic [NumPorts-1:0][AddrWidth-1:0] free_mask_d;
+  logic [LogPorts:0][NumBoxes-1:0]    forced_d;
+  logic                               switch_q;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       free_mask_d[port] = in_region[port] ? csr_part_free_mask_i[port] : part_all_free_mask_o[port];
     end
-    forced_d = '0;
+    forced_d = part_fabric_forced_o;
     for (int unsigned stage = 1; stage < LogPorts; stage++) begin
       for (int unsigned box = 0; box < NumBoxes; box++) begin
-        forced_d[stage][box] = !free_mask_d[upper_label(stage, box)][stage];
+        if (box_inside[stage][box]) begin
+          forced_d[stage][box] = !free_mask_d[upper_label(stage, box)][stage];
+        end
       end
     end
   end
@@ -157,28 +253,57 @@ module uk_part_ctl
     if (!rst_ni) begin
       part_all_free_mask_o <= '{default: AllFree};
       part_fabric_forced_o <= '0;
-    end else if (apply) begin
+    end else if (switch_go) begin
       part_all_free_mask_o <= free_mask_d;
       part_fabric_forced_o <= forced_d;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_q <= 1'b0;
+    end else begin
+      switch_q <= switch_go;
+    end
+  end
+
+  assign part_fault_switch_o = switch_q;
+
   // COMMAND RESULT
+  logic           reject;
+  uk_part_error_e error_code_d;
+
+  assign reject = (state_q == PART_CHECK) && !region_ok;
+
+  always_comb begin
+    if (reject) begin
+      error_code_d = ERROR_REGION;
+    end else if (abort) begin
+      error_code_d = ERROR_ABORT;
+    end else if (timeout) begin
+      error_code_d = ERROR_TIMEOUT;
+    end else begin
+      error_code_d = ERROR_NONE;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_csr_done_o       <= 1'b0;
       part_csr_error_o      <= 1'b0;
-      part_csr_error_code_o <= '0;
+      part_csr_error_code_o <= ERROR_NONE;
     end else begin
-      part_csr_done_o  <= apply;
-      part_csr_error_o <= (command_state_q == COMMAND_APPLY) && !(&port_ok_q);
-      if (command_state_q == COMMAND_APPLY) begin
-        part_csr_error_code_o <= (&port_ok_q) ? 2'd0 : ErrorInvalid;
+      part_csr_done_o  <= settle_end;
+      part_csr_error_o <= reject || abort || timeout;
+      if (settle_end || reject || abort || timeout) begin
+        part_csr_error_code_o <= error_code_d;
       end
     end
   end
 
   // MULTICAST TOKEN
+  // A held port that is idle has no multicast to send, so it takes no grant. The region
+  // therefore holds no token at the switch, and no stale grant can meet a new partition.
   uk_part_ctl_token #(
       .NumPorts(NumPorts)
   ) u_token (
@@ -188,7 +313,9 @@ module uk_part_ctl
       .request_i  (tx_part_token_request_i),
       .release_i  (tx_part_token_release_i),
       .present_i  (fabric_part_mcast_present_i | rx_part_mcast_present_i),
-      .grant_o    (part_tx_token_grant_o)
+      .block_i    (hold_q & tx_part_idle_i),
+      .grant_o    (part_tx_token_grant_o),
+      .busy_o     (token_busy)
   );
 
   // FUNCTIONS

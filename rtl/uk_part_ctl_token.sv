@@ -16,7 +16,9 @@ module uk_part_ctl_token
     input  logic [NumPorts-1:0]                request_i,
     input  logic [NumPorts-1:0]                release_i,
     input  logic [NumPorts-1:0]                present_i,
-    output logic [NumPorts-1:0]                grant_o
+    input  logic [NumPorts-1:0]                block_i,    // port may not take a new grant
+    output logic [NumPorts-1:0]                grant_o,
+    output logic [NumPorts-1:0]                busy_o      // holding or cooling
 );
 
   // INPUT STAGE
@@ -82,7 +84,7 @@ module uk_part_ctl_token
   logic [NumPorts-1:0] win;
   logic [NumPorts-1:0] priority_q;  // ports after the partition's last winner
 
-  assign eligible = request_q & ~holder_q;
+  assign eligible = request_q & ~holder_q & ~block_i;
   assign favoured = eligible & priority_q;
 
   assign part_any_favoured = subcube_or(favoured, free_mask_i);
@@ -108,6 +110,7 @@ module uk_part_ctl_token
   end
 
   assign grant_o = holder_q;
+  assign busy_o  = holder_q | cooling_q;
 
   // PRIORITY UPDATE
   // The winner's partition stays busy for more than a cycle, so its priority is updated
