@@ -96,6 +96,18 @@ lie in different partitions is forced straight, and its firewall drops any head 
 to cross. The two halves of a forced box share no FIFO, arbiter or counter, so a
 partition's timing does not depend on any other partition's traffic.
 
+``uk_part_ctl`` changes the partitions of one region under traffic. It holds the
+region's ingress at packet boundaries, waits until the region's ports and the fabric are
+empty, switches the masks and the forced bits of the boxes inside the region in one
+cycle, and keeps the hold while the fault manager republishes the region's enables and
+generations. The fabric's drain bit lags by four cycles, so the ports must be idle over
+the whole lag. A fault label in the waiting region aborts the command, so the fault
+manager never waits on a drain, and a programmable timeout ends a command that cannot
+drain. Ports outside the region are never held and no box with a link outside the region
+changes, which keeps the other partitions cycle-identical. The switch also waits until the
+region holds no multicast token, so a merged partition never starts with two holders.
+Its details are in the partition control note.
+
 Faults
 ======
 

@@ -269,6 +269,73 @@ of port p when ``(q & ~mask[p]) == (p & ~mask[p])``. A box at stage i (1 <= i < 
 forced straight when bit i is fixed for its upper link's port. A forced box drops every
 head that asks for its exchange or broadcast and reports the event.
 
+Partition commands
+------------------
+
+A partition command changes the masks of one region, the ports p with
+``(p & ~mask) == (base & ~mask)``, while the other ports keep running. The new masks come
+from ``PART_MASK`` of the region's ports. The command is rejected with code 1, with no
+port held and nothing changed, unless the region is a union of whole current partitions
+and of whole new partitions and every new mask leaves bit 0 free.
+
+A valid command runs in three steps:
+
+#. Hold. The region's ingress ports take no new packet (``tready`` stays low for a first
+   beat). A packet whose first beat was accepted before the hold is taken to its end.
+   Ports outside the region are never held.
+#. Drain. The command waits until, for five consecutive cycles, every port of the region
+   has nothing outstanding, no packet in its ingress, no acknowledgment to send or to
+   deliver and an empty receiver, no port of the region holds the multicast token or is
+   in its quiet time, and the fabric reports the region empty in the last of these
+   cycles.
+#. Switch. The masks of the region's ports and the forced bits of every box with both
+   links in the region change in one cycle. No box with a link outside the region
+   changes. The region stays held for 8 more cycles, then the command is done.
+
+The switch is taken at the earliest in the 5th cycle of the hold, and the new masks are
+active from the next cycle. Counting rising edges from the one that completes the
+``PART_CMD`` write, the hold begins on the 2nd edge, and on a region that is already idle
+the masks change on the 7th edge and the hold ends and the command reports done on the
+15th. The fault manager republishes the region's stage-m enables, from the labels that
+lie in each new partition, and generation 0 for every port whose mask changed, while the
+region is still held.
+
+``PART_TIMEOUT`` limits the wait. When it is T (not 0) and the switch has not been taken
+in the first T cycles of the hold, the command ends with code 2 and nothing switched.
+While the command waits, a fault label that lands in the region ends it with code 3 and
+nothing switched. Where two of these meet in one cycle, code 3 comes before code 2, and
+both come before the switch. A rejected command reports on the 2nd edge after the write.
+``PART_STATUS`` shows a result from the edge after it is reported.
+
+.. list-table:: Partition command results
+   :header-rows: 1
+
+   * - code
+     - result
+   * - 0
+     - done, masks switched
+   * - 1
+     - region rejected
+   * - 2
+     - timeout
+   * - 3
+     - aborted by a fault label
+
+With ``PART_TIMEOUT`` at 0, a region whose tile stops in the middle of a packet, or whose
+consumer holds ``tready`` low, keeps the command waiting, and only a reset ends it.
+
+Each partition has one multicast token. After a split each new partition has its own
+token, and after a merge the merged partition has one. No port of the region holds a
+token when the masks change, so no two multicast worms are ever in one new partition.
+
+Reset
+-----
+
+A reset returns every port to mask 0x3F (one partition of 64 ports) and clears every
+forced bit. A command in progress ends without a result and without a switch, every hold
+is released, and every multicast grant and quiet time is cleared. Software repeats a
+command that a reset interrupted.
+
 Latency
 =======
 

@@ -2,14 +2,14 @@
 module uk_part_ctl
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
+    parameter int unsigned NumPorts = 64,
     // Consecutive quiet cycles of the held region before the switch. The fabric's drain bit
     // describes the region four and three cycles ago, so the ports must have been idle
     // since then as well.
-    parameter  int unsigned QuietCycles = 5,
+    parameter int unsigned QuietCycles = 5,
     // Cycles the region stays held after the switch, covering the fault manager's
     // publication of the region's enables and generations.
-    parameter  int unsigned SettleCycles = 8,
+    parameter int unsigned SettleCycles = 8,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned QuietWidth = $clog2(QuietCycles),
@@ -40,7 +40,7 @@ module uk_part_ctl
     output logic [AddrWidth-1:0] part_fabric_region_base_o,
     output logic [AddrWidth-1:0] part_fabric_region_mask_o,
     output logic                 part_fault_region_valid_o,
-    output logic                 part_fault_switch_o,  // region masks switched this cycle
+    output logic                 part_fault_switch_o,        // region masks switched this cycle
     input  logic                 fabric_part_drained_i,
     input  logic                 fault_part_abort_i,
 
@@ -70,10 +70,10 @@ module uk_part_ctl
   } uk_part_state_e;
 
   // REGION
-  uk_part_state_e       state_q;
-  logic [AddrWidth-1:0] region_base_q;
-  logic [AddrWidth-1:0] region_mask_q;
-  logic                 command_accept;
+  uk_part_state_e                 state_q;
+  logic           [AddrWidth-1:0] region_base_q;
+  logic           [AddrWidth-1:0] region_mask_q;
+  logic                           command_accept;
 
   assign command_accept = (state_q == PART_IDLE) && csr_part_command_valid_i;
 
@@ -88,18 +88,10 @@ module uk_part_ctl
   end
 
   logic [NumPorts-1:0] in_region;
-  logic [LogPorts:0][NumBoxes-1:0] box_inside;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       in_region[port] = (((AddrWidth'(port) ^ region_base_q) & ~region_mask_q & PortBits) == '0);
-    end
-    box_inside = '0;
-    for (int unsigned stage = 1; stage < LogPorts; stage++) begin
-      for (int unsigned box = 0; box < NumBoxes; box++) begin
-        box_inside[stage][box] = in_region[upper_label(stage, box)] &&
-            in_region[upper_label(stage, box) | (32'd1 << stage)];
-      end
     end
   end
 
@@ -134,8 +126,8 @@ module uk_part_ctl
   assign region_ok = &port_ok;
 
   // DRAIN WAIT
-  logic [NumPorts-1:0]   hold_q;
-  logic [NumPorts-1:0]   token_busy;
+  logic [  NumPorts-1:0] hold_q;
+  logic [  NumPorts-1:0] token_busy;
   logic                  region_quiet;
   logic                  quiet_ready;
   logic [QuietWidth-1:0] quiet_count_q;
@@ -229,22 +221,21 @@ module uk_part_ctl
   assign part_fault_region_valid_o = (state_q == PART_DRAIN);
 
   // ACTIVE MASKS AND FORCED BOXES
-  // Only boxes with both links in the region are rewritten. A box with one link outside
-  // has bit i fixed on both sides before and after a valid command anyway.
+  // Forced bits are recomputed for every box. A box with one link outside the region keeps
+  // its value, because a valid region fixes that box's stage bit in the current and the
+  // new masks of every port inside it.
   logic [NumPorts-1:0][AddrWidth-1:0] free_mask_d;
-  logic [LogPorts:0][NumBoxes-1:0]    forced_d;
+  logic [  LogPorts:0][ NumBoxes-1:0] forced_d;
   logic                               switch_q;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       free_mask_d[port] = in_region[port] ? csr_part_free_mask_i[port] : part_all_free_mask_o[port];
     end
-    forced_d = part_fabric_forced_o;
+    forced_d = '0;
     for (int unsigned stage = 1; stage < LogPorts; stage++) begin
       for (int unsigned box = 0; box < NumBoxes; box++) begin
-        if (box_inside[stage][box]) begin
-          forced_d[stage][box] = !free_mask_d[upper_label(stage, box)][stage];
-        end
+        forced_d[stage][box] = !free_mask_d[upper_label(stage, box)][stage];
       end
     end
   end

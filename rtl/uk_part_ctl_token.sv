@@ -16,9 +16,9 @@ module uk_part_ctl_token
     input  logic [NumPorts-1:0]                request_i,
     input  logic [NumPorts-1:0]                release_i,
     input  logic [NumPorts-1:0]                present_i,
-    input  logic [NumPorts-1:0]                block_i,    // port may not take a new grant
+    input  logic [NumPorts-1:0]                block_i,      // port may not take a new grant
     output logic [NumPorts-1:0]                grant_o,
-    output logic [NumPorts-1:0]                busy_o      // holding or cooling
+    output logic [NumPorts-1:0]                busy_o        // holding or cooling
 );
 
   // INPUT STAGE

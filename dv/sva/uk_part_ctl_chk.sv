@@ -15,7 +15,7 @@ module uk_part_ctl_chk
     input logic [    LogPorts:0][ NumBoxes-1:0] part_fabric_forced_o,
     input logic                                 part_csr_done_o,
     input logic                                 part_csr_error_o,
-    input logic [             1:0]              part_csr_error_code_o,
+    input logic [           1:0]                part_csr_error_code_o,
     input logic                                 part_csr_busy_o,
     input logic [  NumPorts-1:0]                part_tx_hold_o,
     input logic [  NumPorts-1:0]                tx_part_idle_i,
@@ -64,8 +64,11 @@ module uk_part_ctl_chk
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      member[port] = same_partition(AddrWidth'(port), part_fabric_region_base_o,
-                                    part_fabric_region_mask_o | ~AddrWidth'(NumPorts - 1));
+      member[port] = same_partition(
+        AddrWidth'(port),
+        part_fabric_region_base_o,
+        part_fabric_region_mask_o | ~AddrWidth'(NumPorts - 1)
+      );
     end
     box_outside = '0;
     for (int stage = 1; stage < LogPorts; stage++) begin
@@ -210,8 +213,9 @@ module uk_part_ctl_chk
   a_one_token_per_partition :
   assert property (!grant_clash);
   a_no_token_at_switch :
-  assert property (part_fault_switch_o |-> ((part_tx_token_grant_o & member) == '0) && ((
-      $past(part_tx_token_grant_o) & member) == '0));
+  assert property (part_fault_switch_o |-> ((part_tx_token_grant_o & member) == '0) && (($past(
+      part_tx_token_grant_o
+  ) & member) == '0));
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     a_grant_to_requester :
     assert property ($rose(
