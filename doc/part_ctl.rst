@@ -197,6 +197,10 @@ pairwise from the masks, and the region rules pairwise over all ports.
    * - ``test_reset_during_command``
      - reset while waiting with a token held and while settling, and a command taken in
        the first cycle after reset
+   * - ``test_random_commands``
+     - 60 commands on random regions with random new masks, some broken, random
+       timeouts, aborts at random cycles and random port activity, reaching all four
+       results
    * - ``test_token``
      - one token in one partition, the command waiting for a holder's release and quiet
        time, two tokens after a split, no grant to a held idle port, a grant to a held busy

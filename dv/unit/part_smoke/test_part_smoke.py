@@ -718,3 +718,41 @@ async def test_token(dut):
     bench.request = (1 << 3) | (1 << 40)
     await run(6)
     assert len(holders(bench.out["grant"], (3, 40))) == 1
+
+
+@cocotb.test()
+async def test_random_commands(dut):
+    """Random valid and invalid commands with random traffic, aborts and timeouts."""
+    rng = random.Random(23)
+    bench = await new_bench(dut)
+    results = {}
+    for _ in range(60):
+        current = bench.model.masks
+        base = rng.randrange(NUM_PORTS)
+        mask = rng.choice([0x3F, 0x1F, 0x3E, 0x2F, 0x0F, 0x33, 0x07, 0x03, 0x01])
+        if rng.random() < 0.85:
+            # Mostly regions that hold whole current partitions
+            mask |= current[base]
+            if not command_valid(current, current, base, mask):
+                mask = ALL_FREE
+        new = random_masks(rng, base, mask | 1, current)
+        kind = rng.random()
+        if kind < 0.1:
+            new[rng.choice(region_ports(base, mask))] &= 0x3E
+        elif kind < 0.2:
+            new[rng.choice(region_ports(base, mask))] = rng.randrange(ALL_FREE + 1) | 1
+        bench.timeout = rng.choice([0, 0, rng.randint(1, 12), rng.randint(10, 60)])
+        busy = rng.sample(range(NUM_PORTS), rng.randint(0, 16))
+        activity = traffic(rng, busy, 1, 50, 6)
+        abort_at = bench.cycle + rng.randint(2, 80) if rng.random() < 0.25 else None
+
+        def ports(bench, activity=activity, abort_at=abort_at):
+            activity(bench)
+            bench.abort = int(bench.cycle == abort_at)
+
+        result, code, _ = await bench.run_command(base, mask, new, ports)
+        results[(result, code)] = results.get((result, code), 0) + 1
+        bench.abort = 0
+        await idle_cycles(bench, rng.randint(0, 4))
+    dut._log.info("results: %s", results)
+    assert len(results) == 4, results
