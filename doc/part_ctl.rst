@@ -179,8 +179,8 @@ pairwise from the masks, and the region rules pairwise over all ports.
      - what it checks
    * - ``test_split_and_merge``
      - whole network into halves, the lower half into quarters while the upper half is
-       never idle and never held, both merged back, and 24 random valid commands, all
-       under random port activity
+       never idle, never held and has other shadow masks, both merged back, and 24 random
+       valid commands, all under random port activity
    * - ``test_rejected_regions``
      - a current partition larger than the region, a new partition leaving the region,
        ports of a new partition that disagree, and a new mask fixing bit 0, each ending
@@ -198,9 +198,9 @@ pairwise from the masks, and the region rules pairwise over all ports.
      - reset while waiting with a token held and while settling, and a command taken in
        the first cycle after reset
    * - ``test_random_commands``
-     - 60 commands on random regions with random new masks, some broken, random
-       timeouts, aborts at random cycles and random port activity, reaching all four
-       results
+     - 60 commands on random regions with random new masks, some broken, random shadow
+       masks outside the region, random timeouts, aborts at random cycles and random port
+       activity, reaching all four results
    * - ``test_token``
      - one token in one partition, the command waiting for a holder's release and quiet
        time, two tokens after a split, no grant to a held idle port, a grant to a held busy

@@ -361,7 +361,8 @@ async def test_split_and_merge(dut):
     await idle_cycles(bench, 3)
 
     # Lower half into quarters while the upper half never goes idle
-    quarters = [0x0F if port < 32 else 0x1F for port in range(NUM_PORTS)]
+    # The upper half's shadow masks differ from its active masks and must be ignored
+    quarters = [0x0F if port < 32 else 0x07 for port in range(NUM_PORTS)]
     busy_outside = ALL_PORTS & ~((1 << 32) - 1)
     holds = []
 
@@ -378,7 +379,7 @@ async def test_split_and_merge(dut):
     result, code, _ = await bench.run_command(0, 0x1F, quarters, lower_traffic())
     assert (result, code) == ("done", 0)
     assert all((hold >> 32) == 0 for hold in holds), "upper half held"
-    assert bench.out["masks"] == quarters
+    assert bench.out["masks"] == [0x0F] * 32 + [0x1F] * 32
 
     # Merge the quarters back, then the halves
     result, code, _ = await bench.run_command(0, 0x1F, split, traffic(rng, range(32)))
@@ -741,6 +742,12 @@ async def test_random_commands(dut):
             new[rng.choice(region_ports(base, mask))] &= 0x3E
         elif kind < 0.2:
             new[rng.choice(region_ports(base, mask))] = rng.randrange(ALL_FREE + 1) | 1
+        if rng.random() < 0.5:
+            # Shadow masks outside the region are ignored, whatever they hold
+            inside = set(region_ports(base, mask))
+            for port in range(NUM_PORTS):
+                if port not in inside:
+                    new[port] = rng.randrange(ALL_FREE + 1)
         bench.timeout = rng.choice([0, 0, rng.randint(1, 12), rng.randint(10, 60)])
         busy = rng.sample(range(NUM_PORTS), rng.randint(0, 16))
         activity = traffic(rng, busy, 1, 50, 6)
