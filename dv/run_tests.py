@@ -20,8 +20,8 @@ CONTROL_FILE = TEST_DIR / "uk_min_tb.vlt"
 TOP = "uk_min"
 SIM_SEED = 1
 
-# Developer machines are shared, so a local build takes two compile jobs and CI takes all.
-BUILD_JOBS = os.cpu_count() if os.environ.get("CI") else 2
+# The top-level build takes every core unless UK_BUILD_JOBS limits it (shared machines).
+BUILD_JOBS = int(os.environ.get("UK_BUILD_JOBS", os.cpu_count() or 2))
 
 # On an 8-port build -O1 took about three times the compile time of -O0 and ran about
 # seven times faster. Constructors and initial values run once, so they stay at -O0.
@@ -34,6 +34,7 @@ UNIT_RUNNERS = [
     ("ni_tx_smoke", [sys.executable, "dv/unit/ni_tx_smoke/run_smoke.py"]),
     ("fabric_smoke", [sys.executable, "dv/unit/fabric_smoke/run_smoke.py"]),
     ("ctrl_smoke", [sys.executable, "dv/unit/ctrl_smoke/run.py", "64"]),
+    ("part_smoke", [sys.executable, "dv/unit/part_smoke/run_smoke.py"]),
     ("ni_rx_smoke", ["make", "--no-print-directory", "-C", "dv/unit/ni_rx_smoke"]),
     ("model_tests", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]),
 ]
