@@ -1,4 +1,4 @@
-// Fault manager: label table, stage enables and bypasses, generations and publication.
+// Fault manager: error counting, label table, enables, bypasses, generations and publication.
 module uk_fault_mgr
   import uk_pkg::*;
 #(
@@ -10,7 +10,7 @@ module uk_fault_mgr
     input logic clk_i,
     input logic rst_ni,
 
-    // The event counters and automatic labels read the thresholds later.
+    // Only the threshold and the leak period are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input uk_cfg_t csr_fault_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,17 +23,14 @@ module uk_fault_mgr
     input logic                                     csr_fault_stagem_force_i,
     input logic      [ NumPorts-1:0][AddrWidth-1:0] part_fault_free_mask_i,
 
-    // Serialization with partition commands comes with switching under traffic.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // PARTITION COMMANDS
     input  logic                 part_fault_region_valid_i,
     input  logic [AddrWidth-1:0] part_fault_region_base_i,
     input  logic [AddrWidth-1:0] part_fault_region_mask_i,
     input  logic                 part_fault_switch_i,  // region masks switched this cycle
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 fault_part_abort_o,
 
-    // Error events and switch progress are used once labels come from hardware.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // LINK EVENTS
     input uk_link_event_t [  LogPorts:0][NumPorts-1:0] fabric_fault_event_i,
     input uk_link_event_t [NumPorts-1:0]               rx_fault_event_i,
     input uk_link_event_t [NumPorts-1:0]               tx_fault_event_i,
@@ -43,7 +40,6 @@ module uk_fault_mgr
     input logic [NumPorts-1:0] fabric_fault_stale_i,
     input logic [NumPorts-1:0] tx_fault_stale_i,
     input logic [NumPorts-1:0] rx_fault_stale_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // PUBLICATION
     output uk_label_t [NumLabels-1:0]               fault_all_labels_o,
@@ -54,78 +50,284 @@ module uk_fault_mgr
     output logic      [ NumBoxes-1:0]               fault_fabric_stagem_fault_o,
 
     // STATUS
-    output logic [NumPairs-1:0] fault_csr_criterion_fail_o,
-    output logic                fault_csr_cube0_lost_o,
-    output logic                fault_csr_overflow_o,
-    output logic                fault_csr_label_event_o
+    output logic [NumPairs-1:0]      fault_csr_criterion_fail_o,
+    output logic                     fault_csr_cube0_lost_o,
+    output logic                     fault_csr_overflow_o,
+    output logic                     fault_csr_label_event_o,
+    output logic [NumPorts-1:0][1:0] fault_csr_port_fault_o  // {ejection, injection} over
 );
 
   localparam logic [AddrWidth-1:0] PortBits = AddrWidth'((1 << LogPorts) - 1);
   localparam logic [AddrWidth-1:0] AllFree = '1;
+  localparam int unsigned NumLevels = LogPorts + 1;
+  localparam int unsigned LevelWidth = $clog2(NumLevels);
+  localparam int unsigned WaitWidth = 3;
+  localparam logic [WaitWidth-1:0] MinWait = 3'd4;  // cycles before switch done is trusted
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     UPDATE_IDLE,
-    UPDATE_CALC,
-    UPDATE_PUBLISH
+    UPDATE_ENABLE,
+    UPDATE_BUMP,
+    UPDATE_PREPARE,
+    UPDATE_SWITCH,
+    UPDATE_STALE,
+    UPDATE_PUBLISH,
+    UPDATE_SETTLE
   } uk_update_state_e;
 
-  // LABEL TABLE
-  uk_label_t [NumLabels-1:0] table_labels_q;
-  logic      [ NumBoxes-1:0] table_stagem_fault_q;
-  logic      [ NumBoxes-1:0] table_stage0_fault_q;
-  logic                      table_force_q;
-  logic                      commit_pending_q;
+  // LEAK TICK
+  logic [TimerWidth-1:0] leak_count_q;
+  logic                  leak_tick;
+
+  assign leak_tick = (csr_fault_cfg_i.leak_period != '0) &&
+      (leak_count_q >= csr_fault_cfg_i.leak_period - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_labels_q       <= '0;
-      table_stagem_fault_q <= '0;
-      table_stage0_fault_q <= '0;
-      table_force_q        <= 1'b0;
-    end else if (csr_fault_commit_i) begin
-      for (int unsigned label = 0; label < NumLabels; label++) begin
-        table_labels_q[label] <= normalize_label(csr_fault_labels_i[label]);
-      end
-      table_stagem_fault_q <= csr_fault_stagem_box_fault_i;
-      table_stage0_fault_q <= csr_fault_stage0_box_fault_i;
-      table_force_q        <= csr_fault_stagem_force_i;
+      leak_count_q <= '0;
+    end else if (leak_tick || (csr_fault_cfg_i.leak_period == '0)) begin
+      leak_count_q <= '0;
+    end else begin
+      leak_count_q <= leak_count_q + 1'b1;
     end
   end
 
+  // EVENT CAPTURE
+  // Every event kind counts once per link and cycle.
+  logic [LogPorts:0][NumPorts-1:0] link_event_q;
+  logic [ NumPorts-1:0]            tx_event_q;
+  logic [ NumPorts-1:0]            rx_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_event_q <= '0;
+      tx_event_q   <= '0;
+      rx_event_q   <= '0;
+    end else begin
+      for (int unsigned level = 0; level <= LogPorts; level++) begin
+        for (int unsigned link = 0; link < NumPorts; link++) begin
+          link_event_q[level][link] <= |fabric_fault_event_i[level][link];
+        end
+      end
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        tx_event_q[port] <= |tx_fault_event_i[port];
+        rx_event_q[port] <= |rx_fault_event_i[port];
+      end
+    end
+  end
+
+  // LINK COUNTERS
+  typedef logic [NumLevels*NumPorts-1:0] uk_link_flat_t;
+  typedef logic [LogPorts:0][NumPorts-1:0] uk_link_grid_t;
+  typedef logic [2*NumPorts-1:0] uk_port_flat_t;
+  typedef logic [1:0][NumPorts-1:0] uk_port_grid_t;
+
+  logic [LogPorts:0][NumPorts-1:0] link_over;
+  logic [LogPorts:0][NumPorts-1:0] link_clear;
+  logic [LogPorts:0][NumPorts-1:0] link_reraise;
+  uk_link_flat_t                   link_over_flat;
+
+  uk_fault_mgr_count #(
+      .NumLinks(NumLevels * NumPorts),
+      .Sticky  (1'b1)
+  ) u_link_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .event_i    (uk_link_flat_t'(link_event_q)),
+      .leak_i     (leak_tick),
+      .threshold_i(csr_fault_cfg_i.fault_threshold),
+      .clear_i    (uk_link_flat_t'(link_clear)),
+      .set_i      (uk_link_flat_t'(link_reraise)),
+      .over_o     (link_over_flat)
+  );
+
+  assign link_over = uk_link_grid_t'(link_over_flat);
+
+  // PORT LINK COUNTERS
+  logic [1:0][NumPorts-1:0] port_over;
+  uk_port_flat_t            port_over_flat;
+
+  uk_fault_mgr_count #(
+      .NumLinks(2 * NumPorts),
+      .Sticky  (1'b0)
+  ) u_port_count (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .event_i    (uk_port_flat_t'({rx_event_q, tx_event_q})),
+      .leak_i     (leak_tick),
+      .threshold_i(csr_fault_cfg_i.fault_threshold),
+      .clear_i    ('0),
+      .set_i      ('0),
+      .over_o     (port_over_flat)
+  );
+
+  assign port_over = uk_port_grid_t'(port_over_flat);
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      fault_csr_port_fault_o[port] = {port_over[1][port], port_over[0][port]};
+    end
+  end
+
+  // PICK
+  logic                  pick_valid;
+  logic [LevelWidth-1:0] pick_level;
+  logic [  LogPorts-1:0] pick_link;
+  logic                  pick_taken;
+
+  uk_fault_mgr_pick #(
+      .NumLevels(NumLevels),
+      .NumLinks (NumPorts)
+  ) u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(link_over),
+      .taken_i  (pick_taken),
+      .valid_o  (pick_valid),
+      .level_o  (pick_level),
+      .link_o   (pick_link)
+  );
+
+  always_comb begin
+    link_clear = '0;
+    if (pick_taken) begin
+      link_clear[pick_level][pick_link] = 1'b1;
+    end
+  end
+
+  // LABEL TABLE
+  uk_label_t [NumLabels-1:0]               table_labels;
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NumLabels-1:0]               table_auto;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ NumBoxes-1:0]               table_stagem_fault;
+  logic      [ NumBoxes-1:0]               table_stage0_fault;
+  logic                                    table_force;
+  logic      [  LogPorts:0][NumPorts-1:0] table_purge;
+  logic                                    table_changed;
+  logic                                    table_overflow;
+
+  uk_fault_mgr_table #(
+      .NumPorts(NumPorts)
+  ) u_table (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .commit_i         (csr_fault_commit_i),
+      .sw_labels_i      (csr_fault_labels_i),
+      .sw_stagem_fault_i(csr_fault_stagem_box_fault_i),
+      .sw_stage0_fault_i(csr_fault_stage0_box_fault_i),
+      .sw_force_i       (csr_fault_stagem_force_i),
+      .pick_valid_i     (pick_valid),
+      .pick_level_i     (StageWidth'(pick_level)),
+      .pick_link_i      (pick_link),
+      .pick_taken_o     (pick_taken),
+      .labels_o         (table_labels),
+      .auto_o           (table_auto),
+      .stagem_fault_o   (table_stagem_fault),
+      .stage0_fault_o   (table_stage0_fault),
+      .force_o          (table_force),
+      .purge_o          (table_purge),
+      .reraise_o        (link_reraise),
+      .changed_o        (table_changed),
+      .overflow_o       (table_overflow)
+  );
+
+  assign fault_csr_overflow_o = table_overflow;
+
   // UPDATE SEQUENCE
-  // A commit or a change of the active partition map starts an update. Both are taken
-  // into a snapshot first, so a change that arrives during an update runs another one.
+  // A table change or a change of the active masks starts an update. The table and the
+  // masks are taken into a snapshot, so a change that arrives later runs another update.
   uk_update_state_e                                update_state_q;
-  logic                                            update_start;
+  uk_update_state_e                                update_state_d;
+  logic                                            snapshot;
+  logic                                            dirty_q;
+  logic             [WaitWidth-1:0]                wait_count_q;
   logic                                            masks_moved;
+  logic                                            restart;
+  logic                                            stale_block;
+  logic                                            switch_settled;
+  logic             [ NumPorts-1:0]                stale_any;
+  logic             [ NumPorts-1:0][AddrWidth-1:0] publish_masks_q;
+  logic             [ NumBoxes-1:0]                publish_enable_q;  // enables of the last step two
 
   uk_label_t        [NumLabels-1:0]                snap_labels_q;
   logic             [ NumBoxes-1:0]                snap_stagem_fault_q;
   logic             [ NumBoxes-1:0]                snap_stage0_fault_q;
   logic                                            snap_force_q;
+  logic             [   LogPorts:0][ NumPorts-1:0] snap_purge_q;
   logic             [ NumPorts-1:0][AddrWidth-1:0] snap_masks_q;
 
-  assign masks_moved  = (part_fault_free_mask_i != snap_masks_q);
-  assign update_start = (update_state_q == UPDATE_IDLE) && (commit_pending_q || masks_moved);
+  logic             [ NumBoxes-1:0]                calc_enable_q;
+  logic                                            calc_cube0_lost_q;
+  logic             [   LogPorts:0][ NumPorts-1:0] calc_dead_q;
+  logic             [ NumPorts-1:0]                calc_bump_q;
+
+  assign stale_any = fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i;
+  assign stale_block = |(calc_bump_q & stale_any);
+  assign switch_settled = (wait_count_q >= MinWait) && fabric_fault_switch_done_i;
+
+  always_comb begin
+    masks_moved = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if ((update_state_q == UPDATE_IDLE) ? (part_fault_free_mask_i[port] != publish_masks_q[port]) :
+          (part_fault_free_mask_i[port] != snap_masks_q[port])) begin
+        masks_moved = 1'b1;
+      end
+    end
+  end
+
+  // Before anything is published in step two, a newer table or a new partition map
+  // restarts the calculation so the generations follow the masks in force.
+  assign restart = ((update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE)) &&
+      (dirty_q || masks_moved);
+
+  always_comb begin
+    update_state_d = update_state_q;
+    unique case (update_state_q)
+      UPDATE_IDLE:    if (dirty_q || masks_moved) update_state_d = UPDATE_ENABLE;
+      UPDATE_ENABLE:  update_state_d = UPDATE_BUMP;
+      UPDATE_BUMP:    update_state_d = UPDATE_PREPARE;
+      UPDATE_PREPARE: update_state_d = UPDATE_SWITCH;
+      UPDATE_SWITCH: begin
+        if (restart) update_state_d = UPDATE_ENABLE;
+        else if (switch_settled) update_state_d = UPDATE_STALE;
+      end
+      UPDATE_STALE: begin
+        if (restart) update_state_d = UPDATE_ENABLE;
+        else if (!stale_block && switch_settled) update_state_d = UPDATE_PUBLISH;
+      end
+      UPDATE_PUBLISH: update_state_d = UPDATE_SETTLE;
+      UPDATE_SETTLE:  if (switch_settled) update_state_d = UPDATE_IDLE;
+      default:        update_state_d = UPDATE_IDLE;
+    endcase
+  end
+
+  assign snapshot = (update_state_d == UPDATE_ENABLE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_state_q <= UPDATE_IDLE;
     end else begin
-      case (update_state_q)
-        UPDATE_IDLE:    if (update_start) update_state_q <= UPDATE_CALC;
-        UPDATE_CALC:    update_state_q <= UPDATE_PUBLISH;
-        UPDATE_PUBLISH: update_state_q <= UPDATE_IDLE;
-        default:        update_state_q <= UPDATE_IDLE;
-      endcase
+      update_state_q <= update_state_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_pending_q <= 1'b0;
-    end else if (csr_fault_commit_i || update_start) begin
-      commit_pending_q <= csr_fault_commit_i;
+      dirty_q <= 1'b0;
+    end else if (snapshot || table_changed) begin
+      dirty_q <= !snapshot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+    end else if ((update_state_q == UPDATE_PREPARE) || (update_state_q == UPDATE_PUBLISH)) begin
+      wait_count_q <= '0;
+    end else if (wait_count_q != '1) begin
+      wait_count_q <= wait_count_q + 1'b1;
     end
   end
 
@@ -135,26 +337,28 @@ module uk_fault_mgr
       snap_stagem_fault_q <= '0;
       snap_stage0_fault_q <= '0;
       snap_force_q        <= 1'b0;
+      snap_purge_q        <= '0;
       snap_masks_q        <= '{default: AllFree};
-    end else if (update_start) begin
-      snap_labels_q       <= table_labels_q;
-      snap_stagem_fault_q <= table_stagem_fault_q;
-      snap_stage0_fault_q <= table_stage0_fault_q;
-      snap_force_q        <= table_force_q;
+    end else if (snapshot) begin
+      snap_labels_q       <= table_labels;
+      snap_stagem_fault_q <= table_stagem_fault;
+      snap_stage0_fault_q <= table_stage0_fault;
+      snap_force_q        <= table_force;
+      snap_purge_q        <= table_purge;
       snap_masks_q        <= part_fault_free_mask_i;
     end
   end
 
   // STAGE-M ENABLES
-  // Stage-m box b follows the partition of port 2b, which also holds port 2b+1.
+  // Stage-m box b follows the partition of port 2b, which also holds port 2b+1. The
+  // enables are a function of each partition's own labels and bypasses, so a partition
+  // whose labels, bypasses and masks did not change keeps its values.
   logic [NumPorts-1:0] port_label_here;
   logic [NumPorts-1:0] port_stage0_fault;
-  logic [NumPorts-1:0] part_stage0_fault;
   logic [NumPorts-1:0] port_stagem_fault;
+  logic [NumPorts-1:0] part_stage0_fault;
   logic [NumBoxes-1:0] calc_enable_d;
   logic                calc_cube0_lost_d;
-  logic [NumBoxes-1:0] calc_enable_q;
-  logic                calc_cube0_lost_q;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -179,26 +383,42 @@ module uk_fault_mgr
     calc_cube0_lost_d = |(port_stagem_fault & part_stage0_fault);
   end
 
+  // DEAD LINKS
+  logic [LogPorts:0][NumPorts-1:0] calc_dead_d;
+
+  always_comb begin
+    calc_dead_d = snap_purge_q;
+    calc_dead_d[0] = '0;
+    for (int unsigned level = 1; level <= LogPorts; level++) begin
+      for (int unsigned link = 0; link < NumPorts; link++) begin
+        for (int unsigned label = 0; label < NumLabels; label++) begin
+          if (label_covers_link(snap_labels_q[label], level, AddrWidth'(link))) begin
+            calc_dead_d[level][link] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       calc_enable_q     <= '0;
       calc_cube0_lost_q <= 1'b0;
-    end else if (update_state_q == UPDATE_CALC) begin
+      calc_dead_q       <= '0;
+    end else if (update_state_q == UPDATE_ENABLE) begin
       calc_enable_q     <= calc_enable_d;
       calc_cube0_lost_q <= calc_cube0_lost_d;
+      calc_dead_q       <= calc_dead_d;
     end
   end
 
-  // GENERATIONS
-  // A port whose free-bit mask moved restarts at generation 0, so every port of a new
-  // partition agrees. A region is quiet when its masks change, so no old packet is left.
-  logic [NumLabels-1:0]                label_changed;
-  logic [ NumPorts-1:0]                port_label_touched;
-  logic [ NumPorts-1:0]                port_enable_changed;
-  logic [ NumPorts-1:0]                port_bypass_changed;
-  logic [ NumPorts-1:0]                part_box_changed;
-  logic [ NumPorts-1:0][AddrWidth-1:0] publish_masks_q;
-  logic [ NumPorts-1:0][ GenWidth-1:0] gen_d;
+  // GENERATION BUMPS
+  // A partition is bumped when a label that lies in it, or an enable or bypass of one of
+  // its boxes, changes.
+  logic [NumLabels-1:0] label_changed;
+  logic [ NumPorts-1:0] port_label_touched;
+  logic [ NumPorts-1:0] port_box_changed;
+  logic [ NumPorts-1:0] calc_bump_d;
 
   always_comb begin
     for (int unsigned label = 0; label < NumLabels; label++) begin
@@ -207,73 +427,88 @@ module uk_fault_mgr
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_label_touched[port] = 1'b0;
       for (int unsigned label = 0; label < NumLabels; label++) begin
-        logic new_here;
-        logic old_here;
-        new_here = label_in_partition(snap_labels_q[label], AddrWidth'(port), snap_masks_q[port]);
-        old_here =
-            label_in_partition(fault_all_labels_o[label], AddrWidth'(port), snap_masks_q[port]);
-        if (label_changed[label] && (new_here || old_here)) begin
+        if (label_changed[label] &&
+            (label_in_partition(snap_labels_q[label], AddrWidth'(port), snap_masks_q[port]) ||
+             label_in_partition(fault_all_labels_o[label], AddrWidth'(port), snap_masks_q[port])))
+        begin
           port_label_touched[port] = 1'b1;
         end
       end
-      port_enable_changed[port] = calc_enable_q[port/2] != fault_all_stagem_enable_o[port/2];
-      port_bypass_changed[port] = snap_stage0_fault_q[port/2] != fault_all_stage0_bypass_o[port/2];
+      port_box_changed[port] = (calc_enable_q[port/2] != publish_enable_q[port/2]) ||
+          (snap_stage0_fault_q[port/2] != fault_all_stage0_bypass_o[port/2]);
     end
   end
 
-  assign part_box_changed = subcube_or(port_enable_changed | port_bypass_changed, snap_masks_q);
+  assign calc_bump_d = subcube_or(port_label_touched | port_box_changed, snap_masks_q);
 
-  always_comb begin
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      if (snap_masks_q[port] != publish_masks_q[port]) begin
-        gen_d[port] = '0;
-      end else if (port_label_touched[port] || part_box_changed[port]) begin
-        gen_d[port] = fault_all_gen_o[port] + 1'b1;
-      end else begin
-        gen_d[port] = fault_all_gen_o[port];
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      calc_bump_q <= '0;
+    end else if (update_state_q == UPDATE_BUMP) begin
+      calc_bump_q <= calc_bump_d;
     end
   end
 
-  // DEAD LINKS
-  logic [LogPorts:0][NumPorts-1:0] dead_d;
-
-  always_comb begin
-    dead_d = '0;
-    for (int unsigned level = 1; level <= LogPorts; level++) begin
-      for (int unsigned link = 0; link < NumPorts; link++) begin
-        for (int unsigned label = 0; label < NumLabels; label++) begin
-          if (label_covers_link(snap_labels_q[label], level, AddrWidth'(link))) begin
-            dead_d[level][link] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // PUBLICATION
-  // Labels, enables, bypasses, dead links and generations all change in one cycle.
+  // STEP ONE: LINKS AND STAGE-M BOXES
+  // New dead links and new stage-m enables go out first, while the ports still route by
+  // the old labels. The ports use a secondary path only once its box is in the path, so
+  // publishing labels before the switch would make pairs unreachable for a while. The
+  // stage-1 links into a stage-0 box that is about to be bypassed are marked dead as
+  // well, so that a worm stuck in front of it is purged and the injection links reach a
+  // worm boundary.
+  logic prepare;
   logic publish;
+  logic [LogPorts:0][NumPorts-1:0] prepare_dead;
+  logic [NumBoxes-1:0] new_stage0_fault;
 
+  assign prepare = (update_state_q == UPDATE_PREPARE);
   assign publish = (update_state_q == UPDATE_PUBLISH);
+  assign new_stage0_fault = snap_stage0_fault_q & ~fault_all_stage0_bypass_o;
+
+  always_comb begin
+    prepare_dead = calc_dead_q;
+    for (int unsigned link = 0; link < NumPorts; link++) begin
+      if (new_stage0_fault[link/2]) prepare_dead[1][link] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_fabric_dead_o         <= '0;
+      fault_fabric_stagem_fault_o <= '0;
+    end else if (prepare) begin
+      fault_fabric_dead_o         <= prepare_dead;
+      fault_fabric_stagem_fault_o <= snap_stagem_fault_q;
+    end else if (publish) begin
+      fault_fabric_dead_o <= calc_dead_q;
+    end
+  end
+
+  // STEP TWO: LABELS, BYPASSES AND GENERATIONS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_all_stagem_enable_o <= '0;
+    end else if (prepare) begin
+      fault_all_stagem_enable_o <= (fault_all_stagem_enable_o | calc_enable_q) &
+          ~snap_stagem_fault_q;
+    end else if (publish) begin
+      fault_all_stagem_enable_o <= calc_enable_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_all_labels_o        <= '0;
-      fault_all_stagem_enable_o <= '0;
       fault_all_stage0_bypass_o <= '0;
-      fault_all_gen_o           <= '0;
-      fault_fabric_dead_o       <= '0;
       fault_csr_cube0_lost_o    <= 1'b0;
       publish_masks_q           <= '{default: AllFree};
+      publish_enable_q          <= '0;
     end else if (publish) begin
       fault_all_labels_o        <= snap_labels_q;
-      fault_all_stagem_enable_o <= calc_enable_q;
       fault_all_stage0_bypass_o <= snap_stage0_fault_q;
-      fault_all_gen_o           <= gen_d;
-      fault_fabric_dead_o       <= dead_d;
       fault_csr_cube0_lost_o    <= calc_cube0_lost_q;
       publish_masks_q           <= snap_masks_q;
+      publish_enable_q          <= calc_enable_q;
     end
   end
 
@@ -281,7 +516,54 @@ module uk_fault_mgr
     if (!rst_ni) begin
       fault_csr_label_event_o <= 1'b0;
     end else begin
-      fault_csr_label_event_o <= publish && (|label_changed);
+      fault_csr_label_event_o <= publish && (snap_labels_q != fault_all_labels_o);
+    end
+  end
+
+  // GENERATIONS
+  // The ports of a region whose masks switch restart at generation 0 in the same cycle
+  // as the masks, so every port of a new partition agrees. The region is drained then.
+  // A port whose mask moved without a switch pulse is realigned the same way when the
+  // update that follows the move is published.
+  logic [NumPorts-1:0] in_region;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      in_region[port] = (((AddrWidth'(port) ^ part_fault_region_base_i) &
+                          ~part_fault_region_mask_i & PortBits) == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_all_gen_o <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (part_fault_switch_i && in_region[port]) begin
+          fault_all_gen_o[port] <= '0;
+        end else if (publish && (snap_masks_q[port] != publish_masks_q[port])) begin
+          fault_all_gen_o[port] <= GenWidth'(calc_bump_q[port]);
+        end else if (publish && calc_bump_q[port]) begin
+          fault_all_gen_o[port] <= fault_all_gen_o[port] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // PARTITION COMMAND ABORT
+  // A command waiting to drain is aborted while an update that touches its region is
+  // between its calculation and its publication.
+  logic update_open;
+
+  assign update_open = (update_state_q == UPDATE_PREPARE) ||
+      (update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE) || publish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_part_abort_o <= 1'b0;
+    end else begin
+      fault_part_abort_o <= part_fault_region_valid_i && update_open &&
+          (|(calc_bump_q & in_region));
     end
   end
 
@@ -295,20 +577,7 @@ module uk_fault_mgr
       .pair_fail_o(fault_csr_criterion_fail_o)
   );
 
-  // AUTOMATIC LABELS
-  // Abort and overflow come with labels made by hardware and the ninth label.
-  assign fault_part_abort_o   = 1'b0;
-  assign fault_csr_overflow_o = 1'b0;
-
   // FUNCTIONS
-  // A label outside stages 1 to m is held as invalid.
-  function automatic uk_label_t normalize_label(input uk_label_t label);
-    if (label.valid && (label.stage != '0) && (32'(label.stage) <= LogPorts)) begin
-      return label;
-    end
-    return '0;
-  endfunction
-
   function automatic logic [AddrWidth-1:0] box_dont_care(input logic box,
                                                          input logic [StageWidth-1:0] stage);
     if (!box) begin
@@ -350,7 +619,5 @@ module uk_fault_mgr
     end
     return result;
   endfunction
-
-  assign fault_fabric_stagem_fault_o = '0;
 
 endmodule

@@ -18,6 +18,9 @@ rtl/uk_ni_tx_link.sv
 rtl/uk_ni_tx_mcast.sv
 rtl/uk_ni_tx.sv
 rtl/uk_ni_rx.sv
+rtl/uk_fault_mgr_count.sv
+rtl/uk_fault_mgr_pick.sv
+rtl/uk_fault_mgr_table.sv
 rtl/uk_fault_mgr_criterion.sv
 rtl/uk_fault_mgr.sv
 rtl/uk_part_ctl_token.sv

@@ -1,4 +1,4 @@
-// Assertions for the fault manager's publication.
+// Assertions for the fault manager's update sequence, table and publication.
 module uk_fault_mgr_chk
   import uk_pkg::*;
 #(
@@ -8,18 +8,34 @@ module uk_fault_mgr_chk
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
+    input logic                                     prepare,
     input logic                                     publish,
+    input logic                                     switch_settled,
+    input logic                                     fabric_fault_switch_done_i,
+    input logic                                     part_fault_region_valid_i,
+    input logic                                     part_fault_switch_i,
+    input logic                                     fault_part_abort_o,
+    input logic      [ NumPorts-1:0][AddrWidth-1:0] part_fault_free_mask_i,
+    input logic      [ NumPorts-1:0]                stale_any,
+    input logic      [ NumPorts-1:0]                calc_bump_q,
+    input logic      [ NumBoxes-1:0]                calc_enable_q,
+    input logic      [ NumBoxes-1:0]                publish_enable_q,
+    input uk_label_t [NumLabels-1:0]                table_labels,
+    input logic      [NumLabels-1:0]                table_auto,
+    input logic                                     table_overflow,
+    input uk_label_t [NumLabels-1:0]                snap_labels_q,
+    input logic      [   LogPorts:0][ NumPorts-1:0] snap_purge_q,
+    input logic      [ NumPorts-1:0][AddrWidth-1:0] publish_masks_q,
+    input logic      [ NumBoxes-1:0]                snap_stage0_fault_q,
     input uk_label_t [NumLabels-1:0]                fault_all_labels_o,
     input logic      [ NumBoxes-1:0]                fault_all_stagem_enable_o,
     input logic      [ NumBoxes-1:0]                fault_all_stage0_bypass_o,
     input logic      [ NumPorts-1:0][ GenWidth-1:0] fault_all_gen_o,
     input logic      [   LogPorts:0][ NumPorts-1:0] fault_fabric_dead_o,
-    input logic      [ NumPorts-1:0][AddrWidth-1:0] publish_masks_q,
-    input uk_label_t [NumLabels-1:0]                snap_labels_q,
-    input logic      [ NumBoxes-1:0]                snap_stagem_fault_q,
-    input logic      [ NumBoxes-1:0]                snap_stage0_fault_q,
-    input logic                                     snap_force_q,
-    input logic      [ NumPorts-1:0][AddrWidth-1:0] snap_masks_q
+    input logic      [ NumBoxes-1:0]                fault_fabric_stagem_fault_o,
+    input logic                                     fault_csr_label_event_o,
+    input logic                                     fault_csr_overflow_o,
+    input logic      [          2:0]                update_state_q
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -40,6 +56,8 @@ module uk_fault_mgr_chk
   default disable iff (!rst_ni || !reset_seen);
   /* verilator lint_on SYNCASYNCNET */
 
+  localparam logic [2:0] StateIdle = 3'd0;
+
   // REFERENCE
   // Coverage and partition membership written out link by link and port by port.
   function automatic logic covers(input uk_label_t label, input int level, input int link);
@@ -56,65 +74,135 @@ module uk_fault_mgr_chk
     return ((port ^ other) & ~free_mask) == '0;
   endfunction
 
-  logic [LogPorts:0][NumPorts-1:0] expected_dead;
-  logic [NumBoxes-1:0] expected_enable;
-  logic gen_split;
+  logic [LogPorts:0][NumPorts-1:0] published_dead;
+  logic [LogPorts:0][NumPorts-1:0] snapshot_dead;
+  logic gen_split_published;
+  logic gen_split_live;
+  logic bump_while_stale;
+  logic auto_overlap;
+  logic table_full;
 
   always_comb begin
-    expected_dead = '0;
+    published_dead = snap_purge_q;
+    snapshot_dead  = '0;
+    published_dead[0] = '0;
     for (int level = 1; level <= LogPorts; level++) begin
       for (int link = 0; link < NumPorts; link++) begin
         for (int label = 0; label < NumLabels; label++) begin
-          if (covers(fault_all_labels_o[label], level, link)) expected_dead[level][link] = 1'b1;
+          if (covers(fault_all_labels_o[label], level, link)) published_dead[level][link] = 1'b1;
+          if (covers(snap_labels_q[label], level, link)) snapshot_dead[level][link] = 1'b1;
         end
       end
     end
 
-    for (int box = 0; box < NumBoxes; box++) begin
-      logic reason;
-      reason = snap_force_q;
-      for (int link = 0; link < NumPorts; link++) begin
-        if (same_partition(AddrWidth'(2 * box), AddrWidth'(link), snap_masks_q[2*box])) begin
-          for (int level = 1; level <= LogPorts; level++) begin
-            for (int label = 0; label < NumLabels; label++) begin
-              if (covers(snap_labels_q[label], level, link)) reason = 1'b1;
-            end
-          end
-          if (snap_stage0_fault_q[link/2]) reason = 1'b1;
-        end
-      end
-      expected_enable[box] = reason && !snap_stagem_fault_q[box];
-    end
-
-    gen_split = 1'b0;
+    gen_split_published = 1'b0;
+    gen_split_live = 1'b0;
+    bump_while_stale = 1'b0;
     for (int port = 0; port < NumPorts; port++) begin
       for (int other = 0; other < NumPorts; other++) begin
-        if (same_partition(
-                AddrWidth'(port), AddrWidth'(other), publish_masks_q[port]
-            ) && (fault_all_gen_o[port] != fault_all_gen_o[other])) begin
-          gen_split = 1'b1;
+        if (same_partition(AddrWidth'(port), AddrWidth'(other), publish_masks_q[port]) &&
+            (fault_all_gen_o[port] != fault_all_gen_o[other])) begin
+          gen_split_published = 1'b1;
+        end
+        if (same_partition(AddrWidth'(port), AddrWidth'(other), part_fault_free_mask_i[port]) &&
+            (fault_all_gen_o[port] != fault_all_gen_o[other])) begin
+          gen_split_live = 1'b1;
+        end
+        if (calc_bump_q[port] && stale_any[other] &&
+            same_partition(AddrWidth'(port), AddrWidth'(other), part_fault_free_mask_i[port])) begin
+          bump_while_stale = 1'b1;
+        end
+      end
+    end
+
+    auto_overlap = 1'b0;
+    table_full = 1'b1;
+    for (int label = 0; label < NumLabels; label++) begin
+      if (!table_labels[label].valid) table_full = 1'b0;
+      for (int other = label + 1; other < NumLabels; other++) begin
+        for (int link = 0; link < NumPorts; link++) begin
+          if (table_auto[label] && table_auto[other] &&
+              covers(table_labels[label], int'(table_labels[label].stage), link) &&
+              covers(table_labels[other], int'(table_labels[label].stage), link)) begin
+            auto_overlap = 1'b1;
+          end
         end
       end
     end
   end
 
-  // PUBLICATION
-  a_dead_matches_labels :
-  assert property (fault_fabric_dead_o == expected_dead);
-  a_enable_matches :
-  assert property ($past(publish) |-> fault_all_stagem_enable_o == expected_enable);
-  a_bypass_matches :
-  assert property ($past(publish) |-> fault_all_stage0_bypass_o == snap_stage0_fault_q);
-  a_one_gen_per_partition :
-  assert property (!gen_split);
+  // Tracks whether every mask change since the last publication came with a switch pulse,
+  // in which case generations must already agree under the masks in force.
+  logic masks_aligned_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      masks_aligned_q <= 1'b1;
+    end else if (publish) begin
+      masks_aligned_q <= 1'b1;
+    end else if ($changed(part_fault_free_mask_i) && !$past(part_fault_switch_i)) begin
+      masks_aligned_q <= 1'b0;
+    end
+  end
+
+  // DEAD LINKS
+  a_dead_matches_when_idle :
+  assert property ((update_state_q == StateIdle) |-> fault_fabric_dead_o == published_dead);
+  a_dead_before_label :
+  assert property (publish |-> (snapshot_dead & ~fault_fabric_dead_o) == '0);
+  a_enable_before_label :
+  assert property (publish |-> (calc_enable_q & ~publish_enable_q & ~fault_all_stagem_enable_o)
+                   == '0);
+
+  // SEQUENCE
+  a_publish_after_switch :
+  assert property (publish |-> switch_settled && fabric_fault_switch_done_i);
+  a_no_bump_while_stale :
+  assert property (publish |-> !bump_while_stale);
   a_labels_on_publish :
   assert property ($changed(fault_all_labels_o) |-> $past(publish));
-  a_enable_on_publish :
-  assert property ($changed(fault_all_stagem_enable_o) |-> $past(publish));
   a_bypass_on_publish :
   assert property ($changed(fault_all_stage0_bypass_o) |-> $past(publish));
-  a_gen_on_publish :
-  assert property ($changed(fault_all_gen_o) |-> $past(publish));
+  a_enable_on_update :
+  assert property ($changed(fault_all_stagem_enable_o) |-> $past(publish || prepare));
+  a_stagem_fault_on_prepare :
+  assert property ($changed(fault_fabric_stagem_fault_o) |-> $past(prepare));
+  a_label_event_on_publish :
+  assert property (fault_csr_label_event_o |-> $past(publish));
+
+  // GENERATIONS
+  for (genvar port = 0; port < NumPorts; port++) begin : g_gen
+    a_gen_steps :
+    assert property ($changed(fault_all_gen_o[port]) |->
+        ($past(publish) && (fault_all_gen_o[port] == $past(fault_all_gen_o[port]) + 1'b1 ||
+                            fault_all_gen_o[port] <= GenWidth'(1))) ||
+        ($past(part_fault_switch_i) && (fault_all_gen_o[port] == '0)));
+  end
+
+  a_one_gen_per_published_partition :
+  assert property ((update_state_q == StateIdle) |-> !gen_split_published);
+  a_one_gen_per_live_partition :
+  assert property (masks_aligned_q |-> !gen_split_live);
+
+  // BOXES
+  a_faulty_stagem_not_enabled :
+  assert property ((fault_fabric_stagem_fault_o & fault_all_stagem_enable_o) == '0);
+  a_bypass_from_table :
+  assert property ($past(publish) |-> fault_all_stage0_bypass_o == $past(snap_stage0_fault_q));
+
+  // PARTITION COMMANDS
+  a_abort_needs_command :
+  assert property (fault_part_abort_o |-> $past(part_fault_region_valid_i));
+  a_no_switch_on_abort :
+  assert property (fault_part_abort_o |-> !part_fault_switch_i);
+
+  // TABLE
+  a_auto_labels_disjoint :
+  assert property (!auto_overlap);
+  a_overflow_only_when_full :
+  assert property (table_overflow |-> $past(table_full));
+  a_overflow_passed_on :
+  assert property (fault_csr_overflow_o == table_overflow);
 
 endmodule
 

@@ -1,0 +1,590 @@
+"""Smoke tests for uk_fault_mgr at 64 ports: counting, automatic labels, the update sequence,
+generations, stage-m faults and partition commands.
+
+Expected values come from the rules in the fault manager note and from the reference model
+in dv/model (enables, bypasses, criterion), never from the design's own outputs.
+"""
+
+import os
+import random
+import sys
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+sys.path.insert(0, os.environ.get("UK_MODEL_PATH", os.path.join(os.path.dirname(__file__),
+                                                                "..", "..", "model")))
+from uk_model import Config, Label, criterion_fail_bits  # noqa: E402
+
+NUM_PORTS = 64
+M = 6
+NUM_BOXES = 32
+NUM_LABELS = 8
+LABEL_BITS = 11
+SETTLE = 80  # cycles from an event or commit to a finished update, with margin
+
+EVENT_BITS = {"parity": 8, "misroute": 4, "watchdog": 2, "overflow": 1}
+
+
+# FIELDS
+def value(handle):
+    raw = handle.value
+    return raw.to_unsigned() if hasattr(raw, "to_unsigned") else int(raw)
+
+
+def pack_label(label):
+    if label is None:
+        return 0
+    return (1 << 10) | (int(label.box) << 9) | (label.stage << 6) | label.link
+
+
+def unpack_label(raw):
+    if not raw >> 10 & 1:
+        return None
+    return Label(stage=raw >> 6 & 7, link=raw & 0x3F, box=bool(raw >> 9 & 1))
+
+
+def normal(label):
+    """Box labels compared with the don't-care bit cleared."""
+    if label is None:
+        return None
+    free = label.dont_care_bit(M)
+    link = label.link if free is None else label.link & ~(1 << free)
+    return Label(stage=label.stage, link=link, box=label.box)
+
+
+def cfg_word(threshold, leak, watchdog=512):
+    return (watchdog << 44) | (1024 << 28) | (threshold << 16) | leak
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.switch_delay = 6
+        self.switch_hold = False
+        self.sw_labels = [None] * NUM_LABELS
+        self.sw_stagem = 0
+        self.sw_stage0 = 0
+        self.force = 0
+
+    async def start(self, threshold=4, leak=0):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        for name in ("csr_fault_commit_i", "csr_fault_labels_i", "csr_fault_stagem_box_fault_i",
+                     "csr_fault_stage0_box_fault_i", "csr_fault_stagem_force_i",
+                     "part_fault_region_valid_i", "part_fault_region_base_i",
+                     "part_fault_region_mask_i", "part_fault_switch_i", "fabric_fault_event_i",
+                     "rx_fault_event_i", "tx_fault_event_i", "fabric_fault_stale_i",
+                     "tx_fault_stale_i", "rx_fault_stale_i"):
+            getattr(dut, name).value = 0
+        dut.fabric_fault_switch_done_i.value = 1
+        dut.csr_fault_cfg_i.value = cfg_word(threshold, leak)
+        self.set_masks([0x3F] * NUM_PORTS)
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk_i, 3)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.switch_model())
+        await ClockCycles(dut.clk_i, 2)
+
+    def set_masks(self, masks):
+        self.masks = list(masks)
+        word = 0
+        for port, mask in enumerate(masks):
+            word |= mask << (6 * port)
+        self.dut.part_fault_free_mask_i.value = word
+
+    async def switch_model(self):
+        """Fabric stand-in: switch done drops for a while after any enable or bypass change."""
+        dut = self.dut
+        last = None
+        low = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            dut.fabric_fault_switch_done_i.value = int(low == 0 and not self.switch_hold)
+            await ReadOnly()
+            targets = (value(dut.fault_all_stagem_enable_o), value(dut.fault_all_stage0_bypass_o))
+            if last is not None and targets != last:
+                low = self.switch_delay
+            elif low:
+                low -= 1
+            last = targets
+
+    # STIMULUS
+    async def events(self, links, kind="parity", signal="fabric_fault_event_i"):
+        """One event on each (level, link), or on each port for the port event inputs."""
+        word = 0
+        for item in links:
+            index = item[0] * NUM_PORTS + item[1] if isinstance(item, tuple) else item
+            word |= EVENT_BITS[kind] << (4 * index)
+        await RisingEdge(self.dut.clk_i)
+        getattr(self.dut, signal).value = word
+        await RisingEdge(self.dut.clk_i)
+        getattr(self.dut, signal).value = 0
+
+    async def burst(self, links, count, gap=3, **kwargs):
+        for _ in range(count):
+            await self.events(links, **kwargs)
+            await ClockCycles(self.dut.clk_i, gap)
+
+    async def commit(self):
+        dut = self.dut
+        word = 0
+        for slot, label in enumerate(self.sw_labels):
+            word |= pack_label(label) << (LABEL_BITS * slot)
+        await RisingEdge(dut.clk_i)
+        dut.csr_fault_labels_i.value = word
+        dut.csr_fault_stagem_box_fault_i.value = self.sw_stagem
+        dut.csr_fault_stage0_box_fault_i.value = self.sw_stage0
+        dut.csr_fault_stagem_force_i.value = self.force
+        dut.csr_fault_commit_i.value = 1
+        await RisingEdge(dut.clk_i)
+        dut.csr_fault_commit_i.value = 0
+
+    async def drive(self, name, data):
+        await RisingEdge(self.dut.clk_i)
+        getattr(self.dut, name).value = data
+
+    async def settle(self, cycles=SETTLE):
+        await ClockCycles(self.dut.clk_i, cycles)
+        await ReadOnly()
+
+    # OBSERVATION
+    def labels(self):
+        raw = value(self.dut.fault_all_labels_o)
+        return [unpack_label(raw >> (LABEL_BITS * slot) & 0x7FF) for slot in range(NUM_LABELS)]
+
+    def gens(self):
+        raw = value(self.dut.fault_all_gen_o)
+        return [raw >> (2 * port) & 3 for port in range(NUM_PORTS)]
+
+    def dead(self):
+        raw = value(self.dut.fault_fabric_dead_o)
+        return {(level, link) for level in range(M + 1) for link in range(NUM_PORTS)
+                if raw >> (level * NUM_PORTS + link) & 1}
+
+    def enables(self):
+        return value(self.dut.fault_all_stagem_enable_o)
+
+    def bypasses(self):
+        return value(self.dut.fault_all_stage0_bypass_o)
+
+    def stagem_faults(self):
+        return value(self.dut.fault_fabric_stagem_fault_o)
+
+    def port_faults(self):
+        raw = value(self.dut.fault_csr_port_fault_o)
+        return {(port, side) for port in range(NUM_PORTS) for side in (0, 1)
+                if raw >> (2 * port + side) & 1}
+
+
+# EXPECTED STATE FROM THE RULES
+def model_config(labels, stagem=0, stage0=0, masks=None, force=False):
+    return Config(num_ports=NUM_PORTS, free_mask=list(masks) if masks else None,
+                  labels=list(labels), stagem_force=force, stagem_box_fault=stagem,
+                  stage0_box_fault=stage0)
+
+
+def expected_dead(labels):
+    return {(label.stage, link) for label in labels if label is not None
+            for link in label.links(M)}
+
+
+def bumped_ports(before, after):
+    """Ports whose partition saw a label, enable or bypass change (slot by slot)."""
+    result = set()
+    for members in after.partitions():
+        changed = False
+        for old, new in zip(before.labels, after.labels):
+            if old != new and any(
+                    label is not None and after.label_in_partition(label, members)
+                    for label in (old, new)):
+                changed = True
+        for port in members:
+            box = port >> 1
+            if before.stagem_enable(box) != after.stagem_enable(box):
+                changed = True
+            if before.stage0_bypass(box) != after.stage0_bypass(box):
+                changed = True
+        if changed:
+            result |= set(members)
+    return result
+
+
+def check_published(bench, config, gens=None):
+    labels = bench.labels()
+    assert [normal(label) for label in labels] == [normal(label) for label in config.labels], \
+        f"labels {labels} expected {config.labels}"
+    assert bench.enables() == config.stagem_enable_mask(), \
+        f"enables {bench.enables():08x} expected {config.stagem_enable_mask():08x}"
+    assert bench.bypasses() == config.stage0_bypass_mask(), \
+        f"bypasses {bench.bypasses():08x} expected {config.stage0_bypass_mask():08x}"
+    assert bench.stagem_faults() == config.stagem_box_fault
+    assert value(bench.dut.fault_csr_cube0_lost_o) == int(config.cube0_lost())
+    if gens is not None:
+        assert bench.gens() == gens, f"generations {bench.gens()} expected {gens}"
+
+
+# TESTS
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every output is zero after reset, with generation 0 on every port."""
+    bench = Bench(dut)
+    await bench.start()
+    await bench.settle(10)
+    assert bench.labels() == [None] * NUM_LABELS
+    assert bench.gens() == [0] * NUM_PORTS
+    assert bench.dead() == set()
+    assert bench.enables() == 0 and bench.bypasses() == 0 and bench.stagem_faults() == 0
+    assert bench.port_faults() == set()
+    for name in ("fault_csr_criterion_fail_o", "fault_csr_cube0_lost_o", "fault_csr_overflow_o",
+                 "fault_csr_label_event_o", "fault_part_abort_o"):
+        assert value(getattr(dut, name)) == 0, name
+
+
+@cocotb.test()
+async def test_threshold_and_leak(dut):
+    """Isolated upsets leak away, a burst at the threshold makes one link label."""
+    bench = Bench(dut)
+    await bench.start(threshold=4, leak=100)
+    link = (3, 21)
+
+    # three events, one short of the threshold
+    await bench.burst([link], 3)
+    await bench.settle()
+    assert bench.labels() == [None] * NUM_LABELS
+
+    # the leak removes one count per 100 cycles, so events 150 cycles apart never add up
+    await bench.settle(400)
+    for _ in range(8):
+        await bench.events([link])
+        await ClockCycles(dut.clk_i, 150)
+    await bench.settle()
+    assert bench.labels() == [None] * NUM_LABELS and bench.gens() == [0] * NUM_PORTS
+
+    # four events inside one leak period, with the leak timer restarted first
+    await bench.settle(300)
+    await bench.drive("csr_fault_cfg_i", cfg_word(4, 0))
+    await bench.drive("csr_fault_cfg_i", cfg_word(4, 1000))
+    label_events = 0
+    await bench.burst([link], 4, kind="watchdog")
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        label_events += value(dut.fault_csr_label_event_o)
+    expected = model_config([Label(3, 21)])
+    check_published(bench, expected, gens=[1] * NUM_PORTS)
+    assert bench.dead() == {(3, 21)}
+    assert label_events == 1
+
+    # threshold 0 turns automatic labels off
+    await bench.drive("csr_fault_cfg_i", cfg_word(0, 0))
+    await bench.burst([(2, 7)], 20, kind="misroute")
+    await bench.settle()
+    check_published(bench, expected, gens=[1] * NUM_PORTS)
+
+
+@cocotb.test()
+async def test_box_inference(dut):
+    """Both outputs of a box give one box label; stage-m and stage-0 boxes are bypassed."""
+    bench = Bench(dut)
+    await bench.start(threshold=2)
+
+    # stage-2 box: links 5 and 1 differ in bit 2
+    await bench.burst([(2, 5)], 2)
+    await bench.settle()
+    check_published(bench, model_config([Label(2, 5)]), gens=[1] * NUM_PORTS)
+    await bench.burst([(2, 1)], 2)
+    await bench.settle()
+    check_published(bench, model_config([Label(2, 1, box=True)]), gens=[2] * NUM_PORTS)
+    assert bench.dead() == {(2, 1), (2, 5)}
+
+    # stage-m box 6: level-m links 12 and 13 become a bypass and free their slot
+    await bench.burst([(M, 12)], 2)
+    await bench.settle()
+    check_published(bench, model_config([Label(2, 1, box=True), Label(M, 12)]),
+                    gens=[3] * NUM_PORTS)
+    await bench.burst([(M, 13)], 2)
+    await bench.settle()
+    expected = model_config([Label(2, 1, box=True)], stagem=1 << 6)
+    check_published(bench, expected, gens=[4 % 4] * NUM_PORTS)
+    assert bench.stagem_faults() == 1 << 6
+
+    # a stage-0 box output link (level 0) bypasses stage-0 box 4
+    await bench.burst([(0, 9)], 2, kind="watchdog")
+    await bench.settle()
+    expected = model_config([Label(2, 1, box=True)], stagem=1 << 6, stage0=1 << 4)
+    check_published(bench, expected, gens=[1] * NUM_PORTS)
+
+    # both inputs of stage-0 box 10 (stage-1 links 20 and 21)
+    await bench.burst([(1, 20)], 2)
+    await bench.settle()
+    await bench.burst([(1, 21)], 2)
+    await bench.settle()
+    expected = model_config([Label(2, 1, box=True)], stagem=1 << 6,
+                            stage0=(1 << 4) | (1 << 10))
+    check_published(bench, expected, gens=[3] * NUM_PORTS)
+    assert value(dut.fault_csr_cube0_lost_o) == 1  # one partition, faulty stage-m and stage-0
+
+
+@cocotb.test()
+async def test_many_links_at_once(dut):
+    """Links on several levels cross the threshold in one cycle; none is lost."""
+    bench = Bench(dut)
+    await bench.start(threshold=3)
+    links = [(1, 0), (2, 40), (3, 9), (4, 2), (5, 63)]
+    await bench.burst(links, 3)
+    await bench.settle(150)
+    held = {normal(label) for label in bench.labels() if label is not None}
+    assert held == {Label(level, link) for level, link in links}
+    assert bench.dead() == set(links)
+
+
+@cocotb.test()
+async def test_ninth_label(dut):
+    """A ninth label is not held: its link is purged and the overflow is raised."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    links = [(4, link) for link in range(8)]
+    for link in links:
+        await bench.events([link])
+        await ClockCycles(dut.clk_i, 12)
+    await bench.settle()
+    expected = model_config([Label(level, link) for level, link in links])
+    check_published(bench, expected)
+
+    overflow = 0
+    await bench.events([(4, 8)])
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        overflow += value(dut.fault_csr_overflow_o)
+    assert overflow == 1
+    check_published(bench, expected)
+    assert bench.dead() == set(links) | {(4, 8)}
+
+    # software takes slot 0 over; the purged link is picked again and overflows again
+    bench.sw_labels[0] = Label(4, 0)
+    await bench.commit()
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        overflow += value(dut.fault_csr_overflow_o)
+    assert overflow == 2
+    check_published(bench, expected)
+
+    # software clears slot 0: link (4, 0) returns and (4, 8) takes the slot
+    bench.sw_labels[0] = None
+    await bench.commit()
+    await bench.settle()
+    expected.labels[0] = Label(4, 8)
+    check_published(bench, expected)
+    assert bench.dead() == set(links[1:]) | {(4, 8)}
+
+
+@cocotb.test()
+async def test_update_order(dut):
+    """Dead links and new enables go out before labels, and labels wait for switch done."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.switch_hold = True
+    bench.sw_labels[2] = Label(3, 17)
+    await bench.commit()
+    await bench.settle(40)
+    assert bench.dead() == {(3, 17)}
+    assert bench.enables() == (1 << NUM_BOXES) - 1
+    assert bench.labels() == [None] * NUM_LABELS and bench.gens() == [0] * NUM_PORTS
+    bench.switch_hold = False
+    await bench.settle()
+    check_published(bench, model_config([None, None, Label(3, 17)]), gens=[1] * NUM_PORTS)
+
+    # a clear returns the link first, the label and the enables follow after switch done
+    bench.switch_hold = True
+    bench.sw_labels[2] = None
+    await bench.commit()
+    await bench.settle(40)
+    assert bench.dead() == set()
+    assert bench.labels()[2] == Label(3, 17) and bench.gens() == [1] * NUM_PORTS
+    assert bench.enables() == (1 << NUM_BOXES) - 1
+    bench.switch_hold = False
+    await bench.settle()
+    check_published(bench, model_config([]), gens=[2] * NUM_PORTS)
+
+
+@cocotb.test()
+async def test_port_links(dut):
+    """Injection and ejection links are counted and reported, and make no label."""
+    bench = Bench(dut)
+    await bench.start(threshold=4, leak=0)
+    bench.dut.csr_fault_cfg_i.value = cfg_word(4, 1000)
+    await bench.burst([7], 4, signal="tx_fault_event_i")
+    await bench.burst([9], 4, kind="overflow", signal="rx_fault_event_i")
+    await bench.burst([11], 3, signal="tx_fault_event_i")
+    await bench.settle(20)
+    assert bench.port_faults() == {(7, 0), (9, 1)}
+    assert bench.labels() == [None] * NUM_LABELS and bench.dead() == set()
+    assert bench.gens() == [0] * NUM_PORTS
+    # one leak takes each count below the threshold
+    await bench.settle(1000)
+    assert bench.port_faults() == set()
+
+
+@cocotb.test()
+async def test_stale_defers_bump(dut):
+    """A partition with a previous-generation head waits; the other partition does not."""
+    bench = Bench(dut)
+    await bench.start()
+    masks = [0x1F] * NUM_PORTS  # two partitions of 32 ports
+    await RisingEdge(dut.clk_i)
+    bench.set_masks(masks)
+    await bench.settle()
+    assert bench.gens() == [0] * NUM_PORTS
+
+    low = set(range(32))
+    bench.sw_labels[0] = Label(2, 4)  # in the lower partition
+    await bench.commit()
+    await bench.settle()
+    gens = [1 if port in low else 0 for port in range(NUM_PORTS)]
+    check_published(bench, model_config([Label(2, 4)], masks=masks), gens=gens)
+
+    # a head of generation 0 is still held for port 3, so the next lower bump waits
+    await bench.drive("tx_fault_stale_i", 1 << 3)
+    bench.sw_labels[1] = Label(1, 6)
+    await bench.commit()
+    await bench.settle(200)
+    assert bench.gens() == gens
+    assert bench.labels()[1] is None
+    assert (1, 6) in bench.dead()  # step one still goes out
+
+    await bench.drive("tx_fault_stale_i", 0)
+    await bench.settle()
+    gens = [2 if port in low else 0 for port in range(NUM_PORTS)]
+    check_published(bench, model_config([Label(2, 4), Label(1, 6)], masks=masks), gens=gens)
+
+    # a change in the upper partition is not held up by a stale port in the lower one
+    await bench.drive("rx_fault_stale_i", 1 << 5)
+    bench.sw_labels[2] = Label(4, 50)
+    await bench.commit()
+    await bench.settle()
+    gens = [2 if port in low else 1 for port in range(NUM_PORTS)]
+    check_published(bench, model_config([Label(2, 4), Label(1, 6), Label(4, 50)], masks=masks),
+                    gens=gens)
+    await bench.drive("rx_fault_stale_i", 0)
+
+
+@cocotb.test()
+async def test_stagem_fault_output(dut):
+    """Only declared stage-m faults are cut; a box switched out after a clear is not."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.sw_stagem = 1 << 3
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, model_config([], stagem=1 << 3), gens=[0] * NUM_PORTS)
+    assert bench.stagem_faults() == 1 << 3
+
+    bench.sw_labels[0] = Label(2, 9)
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, model_config([Label(2, 9)], stagem=1 << 3), gens=[1] * NUM_PORTS)
+
+    bench.sw_labels[0] = None
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, model_config([], stagem=1 << 3), gens=[2] * NUM_PORTS)
+    assert bench.enables() == 0 and bench.stagem_faults() == 1 << 3
+
+
+@cocotb.test()
+async def test_partition_commands(dut):
+    """A label inside a waiting command's region aborts it; a switch realigns the region."""
+    bench = Bench(dut)
+    await bench.start()
+    masks = [0x1F] * NUM_PORTS
+    await RisingEdge(dut.clk_i)
+    bench.set_masks(masks)
+    await bench.settle()
+
+    # command on the lower half waits to drain
+    await RisingEdge(dut.clk_i)
+    dut.part_fault_region_valid_i.value = 1
+    dut.part_fault_region_base_i.value = 0
+    dut.part_fault_region_mask_i.value = 0x1F
+    aborts = 0
+    bench.sw_labels[0] = Label(4, 40)  # upper half, outside the region
+    await bench.commit()
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        aborts += value(dut.fault_part_abort_o)
+    assert aborts == 0
+    bench.sw_labels[1] = Label(1, 2)  # inside the region
+    await bench.commit()
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        aborts += value(dut.fault_part_abort_o)
+    assert aborts > 0
+    await RisingEdge(dut.clk_i)
+    dut.part_fault_region_valid_i.value = 0
+    labels = [Label(4, 40), Label(1, 2)]
+    check_published(bench, model_config(labels, masks=masks), gens=[1] * NUM_PORTS)
+
+    # split the lower half into quarters by a switch over the lower half
+    before = model_config(labels, masks=masks)
+    new_masks = [0x0F if port < 32 else 0x1F for port in range(NUM_PORTS)]
+    await RisingEdge(dut.clk_i)
+    dut.part_fault_region_base_i.value = 0
+    dut.part_fault_region_mask_i.value = 0x1F
+    dut.part_fault_switch_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.part_fault_switch_i.value = 0
+    bench.set_masks(new_masks)
+    await ReadOnly()
+    gens = [0 if port < 32 else 1 for port in range(NUM_PORTS)]
+    assert bench.gens() == gens
+    await bench.settle()
+    # after the switch a new partition is bumped once when its enables changed
+    after = model_config(labels, masks=new_masks)
+    for members in after.partitions():
+        if any(before.stagem_enable(port >> 1) != after.stagem_enable(port >> 1)
+               for port in members):
+            for port in members:
+                gens[port] += 1
+    assert gens[16] == 1 and gens[0] == 0
+    check_published(bench, after, gens=gens)
+
+
+@cocotb.test()
+async def test_random_tables(dut):
+    """Random software tables against the model: enables, bypasses, criterion and bumps."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(11)
+    masks = [0x1F] * 32 + [0x0B] * 32  # one partition of 32, four of 8 (bits 2, 4, 5 fixed)
+    await RisingEdge(dut.clk_i)
+    bench.set_masks(masks)
+    await bench.settle()
+    before = model_config([], masks=masks)
+    gens = [0] * NUM_PORTS
+    for _ in range(25):
+        labels = [None] * NUM_LABELS
+        for slot in rng.sample(range(NUM_LABELS), rng.randint(0, 4)):
+            stage = rng.randint(1, M)
+            labels[slot] = Label(stage, rng.randrange(NUM_PORTS), box=rng.random() < 0.2)
+        bench.sw_labels = labels
+        bench.sw_stage0 = (1 << rng.randrange(NUM_BOXES)) if rng.random() < 0.3 else 0
+        bench.sw_stagem = (1 << rng.randrange(NUM_BOXES)) if rng.random() < 0.3 else 0
+        bench.force = int(rng.random() < 0.1)
+        await bench.commit()
+        await bench.settle()
+        after = model_config(labels, stagem=bench.sw_stagem, stage0=bench.sw_stage0, masks=masks,
+                             force=bool(bench.force))
+        for port in bumped_ports(before, after):
+            gens[port] = (gens[port] + 1) % 4
+        check_published(bench, after, gens=gens)
+        await ClockCycles(dut.clk_i, 4)
+        await ReadOnly()
+        assert value(dut.fault_csr_criterion_fail_o) == criterion_fail_bits(labels, M)
+        assert bench.dead() == expected_dead(labels)
+        before = after
