@@ -23,6 +23,9 @@ NUM_BOXES = 32
 NUM_LABELS = 8
 LABEL_BITS = 11
 SETTLE = 80  # cycles from an event or commit to a finished update, with margin
+STEP_ONE_EDGES = 6  # fault manager note, update sequence
+STEP_TWO_EDGES = 7
+AUTO_EXTRA_EDGES = 5
 
 EVENT_BITS = {"parity": 8, "misroute": 4, "watchdog": 2, "overflow": 1}
 
@@ -588,3 +591,129 @@ async def test_random_tables(dut):
         assert value(dut.fault_csr_criterion_fail_o) == criterion_fail_bits(labels, M)
         assert bench.dead() == expected_dead(labels)
         before = after
+
+
+@cocotb.test()
+async def test_update_latency(dut):
+    """Edges from the sampled commit or event to step one and step two, with switch done high."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    bench.switch_delay = 0
+
+    async def edges_until(check):
+        count = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            count += 1
+            await ReadOnly()
+            if check():
+                return count
+
+    bench.sw_labels[0] = Label(5, 33)
+    word = pack_label(bench.sw_labels[0])
+    await RisingEdge(dut.clk_i)
+    dut.csr_fault_labels_i.value = word
+    dut.csr_fault_commit_i.value = 1
+    await RisingEdge(dut.clk_i)  # the edge that samples the commit
+    dut.csr_fault_commit_i.value = 0
+    step_one = 1 + await edges_until(lambda: (5, 33) in bench.dead())
+    step_two = step_one + await edges_until(lambda: bench.labels()[0] is not None)
+    assert (step_one, step_two) == (STEP_ONE_EDGES, STEP_ONE_EDGES + STEP_TWO_EDGES)
+
+    await bench.settle(30)
+    await RisingEdge(dut.clk_i)
+    dut.fabric_fault_event_i.value = EVENT_BITS["parity"] << (4 * (2 * NUM_PORTS + 7))
+    await RisingEdge(dut.clk_i)  # the edge that registers the event
+    dut.fabric_fault_event_i.value = 0
+    step_one = 1 + await edges_until(lambda: (2, 7) in bench.dead())
+    assert step_one == STEP_ONE_EDGES + AUTO_EXTRA_EDGES
+
+
+@cocotb.test()
+async def test_commit_keeps_automatic(dut):
+    """A commit never drops an automatic label: left alone it stays, overwritten it moves."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    await bench.events([(3, 4)])
+    await bench.settle()
+    check_published(bench, model_config([Label(3, 4)]), gens=[1] * NUM_PORTS)
+
+    # a commit that leaves slot 0 invalid keeps the automatic label
+    bench.sw_labels[3] = Label(5, 60)
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, model_config([Label(3, 4), None, None, Label(5, 60)]),
+                    gens=[2] * NUM_PORTS)
+
+    # software writes slot 0: the automatic label moves to the lowest free slot
+    bench.sw_labels[0] = Label(6, 1)
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, model_config([Label(6, 1), Label(3, 4), None, Label(5, 60)]))
+    assert bench.dead() == {(6, 1), (3, 4), (5, 60)}
+
+
+@cocotb.test()
+async def test_no_wrap_while_stale(dut):
+    """Three changes while the partition is stale give one bump when the stale bit falls."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    await bench.drive("fabric_fault_stale_i", 1 << 40)
+    for step, link in enumerate(((1, 3), (2, 17), (4, 33))):
+        await bench.events([link])
+        await bench.settle()
+        assert bench.gens() == [0] * NUM_PORTS, f"bump while stale at change {step}"
+    await bench.drive("fabric_fault_stale_i", 0)
+    await bench.settle()
+    check_published(bench, model_config([Label(1, 3), Label(2, 17), Label(4, 33)]),
+                    gens=[1] * NUM_PORTS)
+
+
+@cocotb.test()
+async def test_masks_move_mid_update(dut):
+    """A partition switch while an update waits for switch done restarts it on the new masks."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.switch_hold = True
+    bench.sw_labels[0] = Label(2, 8)
+    await bench.commit()
+    await bench.settle(30)
+    assert bench.labels()[0] is None
+
+    masks = [0x1F] * NUM_PORTS
+    await RisingEdge(dut.clk_i)
+    dut.part_fault_region_base_i.value = 0
+    dut.part_fault_region_mask_i.value = 0x3F
+    dut.part_fault_switch_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.part_fault_switch_i.value = 0
+    bench.set_masks(masks)
+    await bench.settle(30)
+    bench.switch_hold = False
+    await bench.settle()
+    # the region was realigned to 0; only the lower half holds the label and is bumped
+    gens = [1 if port < 32 else 0 for port in range(NUM_PORTS)]
+    check_published(bench, model_config([Label(2, 8)], masks=masks), gens=gens)
+
+
+@cocotb.test()
+async def test_reset_mid_update(dut):
+    """A reset while step one is out and step two waits clears every table and output."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    bench.switch_hold = True
+    await bench.events([(4, 4)])
+    await bench.settle(40)
+    assert (4, 4) in bench.dead()
+    await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 0
+    await ClockCycles(dut.clk_i, 2)
+    dut.rst_ni.value = 1
+    bench.switch_hold = False
+    await bench.settle()
+    assert bench.dead() == set() and bench.labels() == [None] * NUM_LABELS
+    assert bench.enables() == 0 and bench.gens() == [0] * NUM_PORTS
+    # the counters were cleared as well: one more event is needed for the label
+    await bench.events([(4, 4)])
+    await bench.settle()
+    check_published(bench, model_config([Label(4, 4)]), gens=[1] * NUM_PORTS)

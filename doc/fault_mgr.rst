@@ -1,0 +1,319 @@
+=============
+Fault manager
+=============
+
+``uk_fault_mgr`` turns link errors and software entries into the fault state that every
+port and the fabric use: up to eight labels, dead-link marks, stage-m enables, stage-m
+box faults, stage-0 bypasses and one 2-bit generation per port. It counts errors on every
+link, makes labels on its own once a link passes the threshold, and publishes each change
+in two steps so that no port is sent onto a path that the fabric has not switched in yet.
+
+Files
+=====
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``rtl/uk_fault_mgr.sv``
+     - event capture, update sequence, enables, generations, publication, partition abort
+   * - ``rtl/uk_fault_mgr_count.sv``
+     - leaky error counters with a threshold, one per link
+   * - ``rtl/uk_fault_mgr_pick.sv``
+     - three-stage pick of one flagged link over all link levels
+   * - ``rtl/uk_fault_mgr_table.sv``
+     - label table, software commits, box inference, overflow purge
+   * - ``rtl/uk_fault_mgr_criterion.sv``
+     - pairwise criterion over the published labels
+   * - ``dv/sva/uk_fault_mgr_chk.sv``
+     - bound checker
+
+Error counting
+==============
+
+Every event input is registered once and reduced to one bit per link and cycle, so a
+cycle with parity and watchdog on the same link counts once. There is one 8-bit counter
+per link: (m + 1) x N = 448 fabric links (levels m to 0) and 2N = 128 port links.
+
+- An event adds one, up to ``FAULT_THRESHOLD``.
+- A leak tick subtracts one from every nonzero counter. The tick comes every
+  ``LEAK_PERIOD`` cycles from one shared timer, and a period of 0 stops it. An event in a
+  tick cycle cancels the tick for that link.
+- A threshold of 0 turns every flag off, so no automatic label is made.
+
+A fabric link whose count reaches the threshold raises a sticky flag. The flag and the
+count are cleared when the table takes the link. A port link has no sticky flag. Its bit
+in ``fault_csr_port_fault_o`` is high while its count is at the threshold, so it falls at
+the next leak tick without further events.
+
+The 448 flags go through a three-stage pick (groups of eight, then links, then levels)
+that hands the table one link per cycle at most. After the table takes a link, the pick
+output is blanked for three cycles, because the two stages behind it still hold the old
+flag. The lowest level and then the lowest link go first. No flag is ever lost, because
+the flags stay set until taken.
+
+Label table
+===========
+
+The table has eight slots. A slot holds a software label or an automatic label, and each
+slot knows which. A picked link is handled by the first rule that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - picked link
+     - result
+   * - level 0, link j
+     - stage-0 box j/2 is faulty and bypassed
+   * - already covered by a held label
+     - nothing
+   * - level i, link j, and an automatic link label holds the other output of the same
+       box (j xor 2^i, or j xor 1 at level m)
+     - at level m, stage-m box j/2 is faulty and bypassed and the slot is freed. Below
+       level m, the held label becomes a box label with a don't-care in bit i
+   * - level 1, link j, and an automatic link label holds link j xor 1
+     - both inputs of stage-0 box j/2 have failed, so that box is bypassed and the slot is
+       freed
+   * - a slot is free
+     - new link label (i, j) in the lowest free slot
+   * - no slot is free
+     - the link is purged (marked dead without a label) and ``fault_csr_overflow_o``
+       pulses for one cycle
+
+A purged link carries no label, so the ports still route across it. Those pairs lose
+packets until software frees a slot or turns on the retry limit. Every ``FAULT_COMMIT``
+releases all purged links and raises their flags again, so a link that now finds a free
+slot is labelled and one that does not is purged again with a new overflow pulse.
+
+Software commits
+----------------
+
+``FAULT_COMMIT`` applies the software labels slot by slot.
+
+- A valid ``SW_LABEL[a]`` replaces slot a. If slot a held a different automatic label,
+  that label is not lost. It is queued and allocated again by the rules above, ahead of
+  any picked link, so it normally moves to another free slot.
+- An invalid ``SW_LABEL[a]`` clears a software label in slot a but leaves an automatic
+  label in place. A commit can therefore never remove an automatic label that software
+  has not seen.
+- To remove an automatic label, software first commits the same label in
+  ``SW_LABEL[a]``, which makes it a software label, and then commits with the slot
+  invalid. An automatic slot reads back as valid in ``LABEL[a]`` while ``SW_LABEL[a]``
+  reads invalid.
+- Automatic stage-m and stage-0 box faults follow the same rule. A set bit in
+  ``STAGEM_BOX_FAULT`` or ``STAGE0_BOX_FAULT`` takes the automatic fault over, and a
+  later commit with the bit clear removes it.
+
+A label cleared by software returns its link through the same two-step update as a new
+label, described next.
+
+Update sequence
+===============
+
+Any change of the table, and any change of the active free-bit masks, starts an update.
+The table and the masks are copied into a snapshot, and everything below is computed
+from the snapshot, so a change that arrives during an update runs another one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - work
+   * - enable
+     - enables, dead links and the cube_0 flag from the snapshot
+   * - bump
+     - the ports whose partition sees a label, enable or bypass change
+   * - prepare
+     - step one goes out (below)
+   * - switch
+     - wait at least four cycles and for ``fabric_fault_switch_done_i``
+   * - stale
+     - wait until no port of a partition to be bumped reports a previous-generation head
+   * - publish
+     - step two goes out (below)
+   * - settle
+     - wait at least four cycles and for ``fabric_fault_switch_done_i``, then idle
+
+In the switch and stale states a newer table or a mask change restarts the calculation,
+so a second fault that arrives while the first waits is merged into one publication.
+
+Step one changes what the fabric needs before the ports may rely on it:
+
+- the dead-link marks become the new set, both new and released marks;
+- stage-m enables that rise are raised, and faulty stage-m boxes are dropped;
+- ``fault_fabric_stagem_fault_o`` takes the new stage-m faults;
+- the stage-1 links into a stage-0 box that is about to be bypassed are marked dead, so a
+  worm stuck in front of that box is purged and the injection links reach a worm
+  boundary.
+
+Step two publishes labels, all enables, stage-0 bypasses, the cube_0 flag and the
+generations, and sets the dead marks to exactly the new labels and purged links.
+
+The order matters for two reasons. A port uses a secondary path only while its stage-m
+box is enabled and already in the path, so publishing a label before the box has
+switched in would make pairs unreachable for the length of the switch and drop their
+outstanding packets. A released link is returned while the labels still steer traffic
+away from it, so it is back in service and idle before any port routes onto it.
+
+With ``fabric_fault_switch_done_i`` high and the unit idle, counting the edge that samples
+``csr_fault_commit_i`` as the first, step one appears after the 6th edge and step two
+after the 13th. For an automatic label, counting the edge that registers the event that
+reaches the threshold as the first, step one appears after the 11th edge.
+
+Stage-m and stage-0 boxes
+-------------------------
+
+Stage-m box b is enabled when it is not faulty and ``STAGEM_FORCE`` is set, or the
+partition of port 2b holds a label or a bypassed stage-0 box. A label lies in a
+partition when the number of a link that it covers is a port of that partition. The
+enables are a function of each partition's own labels, bypasses and masks, so a
+partition in which none of these changed keeps its values and its generation.
+
+``fault_fabric_stagem_fault_o[b]`` is high exactly for the stage-m boxes declared faulty
+by software or by inference. The fabric cuts only those. A stage-m box whose enable
+falls because its partition lost its last label is healthy, and the fabric switches it
+out at a worm boundary.
+
+Generations
+===========
+
+A port's generation is bumped by one (modulo 4) in step two when a label that lies in its
+partition changes, or when the enable or bypass of one of its partition's boxes changes.
+Other partitions keep their generations.
+
+Step two waits while ``fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i`` is
+set for any port of a partition that would be bumped. A stale bit means that a head of
+the previous generation is still held for that port. With the wait, a bump happens only
+when no copy of the previous generation is left, so at most the current and the previous
+generation exist and a 2-bit generation can never be accepted after wrapping. Partitions
+that are not bumped do not wait, but the wait delays the whole of step two, so a change
+in another partition that arrives in the same update waits as well.
+
+The wait costs recovery time only when a partition is bumped twice within the time its
+previous-generation worms need to leave. After one fault there is one bump and no wait.
+A box fault found link by link gives two bumps (the link label, then the box label), and
+the second waits until the worms of the first generation have been purged or delivered
+and dropped. We expect that to be about one packet time, but it has not been measured
+in the recovery test.
+
+Partition commands
+==================
+
+Fault-manager updates and partition commands meet only where they overlap.
+
+- While a command waits to drain (``part_fault_region_valid_i``) and an update whose
+  bumped ports lie in its region is between step one and step two,
+  ``fault_part_abort_o`` is high. The partition controller aborts the command with
+  nothing switched. The fault manager never waits for a drain.
+- In the cycle of ``part_fault_switch_i`` every port of the region
+  (``part_fault_region_base_i``, ``part_fault_region_mask_i``) takes generation 0, at the
+  same edge as the new masks, so every port of a new partition agrees. The region is
+  drained at that moment, so no copy of an older generation is left.
+- The mask change then starts an update that computes the region's enables and bypasses
+  from the labels that now lie in each new partition. A new partition whose enables or
+  bypasses change is bumped once from 0.
+- A port whose mask changes without a switch pulse is set to 0 (or 1 if its new
+  partition is bumped) in the step two that follows.
+
+Until that update has switched the stage-m boxes, a new partition runs with the enables
+of its old parts, so a pair that needs a newly enabled box is refused for a few tens of
+cycles after the switch.
+
+Watchdog limit of zero
+======================
+
+A stage-m box enters the path only when its injection links are at a worm boundary. With
+a watchdog limit of 0, a worm whose tail was lost on an injection link never ends, so
+step one waits for ever and no later update is published. The fault manager does not
+bound this wait. It relies on the registers refusing a watchdog limit of 0 while a label
+or bypass is set. That refusal does not cover a label made while the limit is already 0,
+so software must not run with the watchdog off once faults are possible.
+
+Ports
+=====
+
+The ports are fixed in ``doc/interface.rst``. One output is specific to this unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``fault_csr_port_fault_o``
+     - 2 per port
+     - bit 0 the injection link, bit 1 the ejection link of that port has reached the
+       error threshold. High until the next leak tick takes the count below it.
+
+Checker
+=======
+
+``uk_fault_mgr_chk`` is bound to the unit. It checks that:
+
+- when idle, the dead marks are exactly the published labels' links and the purged links;
+- in step two every link of the new labels is already dead and every rising enable is
+  already high;
+- step two comes only with switch done high, and never bumps a port whose partition has a
+  stale port;
+- labels and bypasses change only in step two, enables only in one of the two steps, and
+  stage-m faults only in step one;
+- a generation changes only by one in step two, to 0 or 1 for a moved mask, or to 0 at a
+  switch;
+- all ports of a partition carry one generation, under the published masks when idle and
+  under the active masks whenever the last mask change came with a switch pulse;
+- a faulty stage-m box is never enabled;
+- an abort comes only while a command waits, and no switch comes in an abort cycle;
+- no two automatic labels cover one link, and an overflow comes only with a full table.
+
+Unit test
+=========
+
+``dv/unit/fault_smoke`` runs ``uk_fault_mgr`` alone at 64 ports with its checker
+(``python dv/unit/fault_smoke/run_smoke.py``, build folder ``build/fault_smoke``). A
+small Python stand-in for the fabric lowers switch done for six cycles after every enable
+or bypass change. Expected enables, bypasses, cube_0 flags and criterion bits come from
+the reference model in ``dv/model``. Expected labels and generations come from the rules
+above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``test_reset_values``
+     - every output after reset
+   * - ``test_threshold_and_leak``
+     - isolated upsets leak away, a burst at the threshold makes one label and one label
+       event, threshold 0
+   * - ``test_box_inference``
+     - box label from both outputs, stage-m box from both level-m links, stage-0 box from a
+       level-0 link and from both stage-1 inputs, cube_0 flag
+   * - ``test_many_links_at_once``
+     - five links on five levels in one cycle, all labelled
+   * - ``test_ninth_label``
+     - overflow pulse, purge, release and new overflow on commit, label after a clear
+   * - ``test_update_order``
+     - dead links and enables before labels, labels held until switch done, a clear
+       returns the link before the label goes
+   * - ``test_port_links``
+     - injection and ejection counters, status bits, no label, leak
+   * - ``test_stale_defers_bump``
+     - the bump waits for a stale port of its partition, another partition does not
+   * - ``test_stagem_fault_output``
+     - declared stage-m fault cut, healthy boxes dropped after a clear are not
+   * - ``test_partition_commands``
+     - abort only for a label inside the region, generations realigned at the switch,
+       enables recomputed for the new partitions
+   * - ``test_random_tables``
+     - 25 random software tables over five partitions against the model
+   * - ``test_update_latency``
+     - the edge counts of step one and step two above
+   * - ``test_commit_keeps_automatic``
+     - an automatic label survives a commit, and moves when software takes its slot
+   * - ``test_no_wrap_while_stale``
+     - three changes while stale give one bump
+   * - ``test_masks_move_mid_update``
+     - a partition switch while step two waits restarts the calculation on the new masks
+   * - ``test_reset_mid_update``
+     - reset with step one out clears tables, counters and outputs
