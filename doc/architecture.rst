@@ -99,13 +99,22 @@ partition's timing does not depend on any other partition's traffic.
 Faults
 ======
 
-Parity errors, misroutes and credit-watchdog expiries are counted per link. The fault
-manager turns them, or software's entries, into labels (up to eight), marks the labelled
-links dead so that their senders purge and their receivers close open worms, evaluates the
-criterion pairwise, enables the stage-m boxes of the affected partition, and bumps that
-partition's generation. Sources then resend everything outstanding on their new paths. A
-faulty stage-m box is bypassed, and a faulty stage-0 box (or its output links) is
-bypassed with stage m taking over bit 0.
+Parity errors, misroutes, credit-watchdog expiries and FIFO overflows are counted per
+link in leaky counters, so isolated upsets never make a label. The fault manager turns a
+link that reaches the threshold, or software's entries, into labels (up to eight). Both
+outputs of one box become one box label, a stage-m box found this way is bypassed, and a
+stage-0 box whose output link or both input links fail is bypassed with stage m taking
+over bit 0. A ninth label is not held. Its link is purged and an overflow is raised.
+Injection and ejection links are counted too, but they belong to the port and only
+report a status bit.
+
+Each change goes out in two steps. First the dead-link marks, so that senders purge and
+receivers close open worms, and the stage-m enables that the affected partition now
+needs. Once the fabric has switched those boxes in, the labels, bypasses and the
+partition's new generation follow in one cycle, and sources resend everything outstanding
+on their new paths. A bump waits while a head of the partition's previous generation is
+still held anywhere, so the 2-bit generation never wraps onto a live copy. The criterion
+is evaluated pairwise on every published change.
 
 End-to-end protocol
 ===================

@@ -308,7 +308,9 @@ outstanding.
 The generation (2 bits) is equal for all ports of a partition and is bumped by the fault
 manager when a label, enable or bypass change affects that partition. The receiver drops
 data of another generation. On a bump the source resends everything outstanding at
-once, on the newly selected paths.
+once, on the newly selected paths. Labels, bypasses and generations change in the same
+cycle. Dead-link marks and newly needed stage-m enables go out first, and the labels
+follow once the fabric reports every box switched (see ``doc/fault_mgr.rst``).
 
 A packet that ends before its first payload word produces no egress beat and is not
 acknowledged.
@@ -331,8 +333,11 @@ of a partition is granted again only after the multicast presence of that partit
 (fabric and receivers, over all its ports) has been low for 8 consecutive cycles after the
 release.
 
-The generation check holds only while no copy stays in the fabric across more than three
-generation bumps of its partition. Nothing in the block enforces this bound.
+A partition is bumped only when no head of its previous generation is still held in the
+fabric, a source or a receiver for any of its ports. At most the current and the previous
+generation of a partition therefore exist, and a copy is never accepted after the 2-bit
+field wraps. A partition command sets every port of its region to generation 0 when the
+masks switch.
 
 A mirror takes the multicast number when that member acknowledges the multicast, and is
 cleared only by a unicast acknowledgment that frees a slot. A member that was given up
