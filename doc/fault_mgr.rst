@@ -127,7 +127,8 @@ from the snapshot, so a change that arrives during an update runs another one.
    * - prepare
      - step one goes out (below)
    * - switch
-     - wait at least four cycles and for ``fabric_fault_switch_done_i``
+     - wait at least four cycles and for ``fabric_fault_switch_done_i`` (bounded, see
+       below)
    * - stale
      - wait until no port of a partition to be bumped reports a previous-generation head
    * - publish
@@ -224,11 +225,21 @@ Watchdog limit of zero
 ======================
 
 A stage-m box enters the path only when its injection links are at a worm boundary. With
-a watchdog limit of 0, a worm whose tail was lost on an injection link never ends, so
-step one waits for ever and no later update is published. The fault manager does not
-bound this wait. It relies on the registers refusing a watchdog limit of 0 while a label
-or bypass is set. That refusal does not cover a label made while the limit is already 0,
-so software must not run with the watchdog off once faults are possible.
+a watchdog limit of 0, a worm whose tail was lost on an injection link never ends, and
+the fabric holds the data VC of both ports of that box for ever.
+
+The fault manager bounds its own part of the wait. In the switch, stale and settle states
+a switch that has not reported done 2^14 - 1 = 16,383 cycles after the step went out is
+taken as done, and the update goes on. Other partitions therefore keep getting their
+updates. The two ports behind the stuck box stay held, and pairs that need that box's
+secondary path are refused by their sources until the box is in the path. A legitimate
+switch never takes that long unless a consumer holds its egress for longer than the
+bound, and then the same pairs are refused for the rest of the wait.
+
+For the stuck ports themselves the unit relies on the registers refusing a watchdog limit
+of 0 while a label or bypass is set. That refusal does not cover a label made while the
+limit is already 0, so software should not run with the watchdog off once faults are
+possible.
 
 Ports
 =====
@@ -254,8 +265,8 @@ Checker
 - when idle, the dead marks are exactly the published labels' links and the purged links;
 - in step two every link of the new labels is already dead and every rising enable is
   already high;
-- step two comes only with switch done high, and never bumps a port whose partition has a
-  stale port;
+- step two comes only with switch done high or after the bound, and never bumps a port
+  whose partition has a stale port;
 - labels and bypasses change only in step two, enables only in one of the two steps, and
   stage-m faults only in step one;
 - a generation changes only by one in step two, to 0 or 1 for a moved mask, or to 0 at a
@@ -317,3 +328,5 @@ above.
      - a partition switch while step two waits restarts the calculation on the new masks
    * - ``test_reset_mid_update``
      - reset with step one out clears tables, counters and outputs
+   * - ``test_switch_timeout``
+     - a switch that never reports done is passed after the bound, in both steps

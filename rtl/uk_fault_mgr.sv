@@ -61,8 +61,8 @@ module uk_fault_mgr
   localparam logic [AddrWidth-1:0] AllFree = '1;
   localparam int unsigned NumLevels = LogPorts + 1;
   localparam int unsigned LevelWidth = $clog2(NumLevels);
-  localparam int unsigned WaitWidth = 3;
-  localparam logic [WaitWidth-1:0] MinWait = 3'd4;  // cycles before switch done is trusted
+  localparam int unsigned WaitWidth = 14;
+  localparam logic [WaitWidth-1:0] MinWait = WaitWidth'(4);  // before switch done is trusted
 
   typedef enum logic [2:0] {
     UPDATE_IDLE,
@@ -247,6 +247,7 @@ module uk_fault_mgr
   logic                                            restart;
   logic                                            stale_block;
   logic                                            switch_settled;
+  logic                                            switch_timeout;
   logic             [ NumPorts-1:0]                stale_any;
   logic             [ NumPorts-1:0][AddrWidth-1:0] publish_masks_q;
   logic             [ NumBoxes-1:0]                publish_enable_q;  // enables of the last step two
@@ -265,7 +266,11 @@ module uk_fault_mgr
 
   assign stale_any = fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i;
   assign stale_block = |(calc_bump_q & stale_any);
-  assign switch_settled = (wait_count_q >= MinWait) && fabric_fault_switch_done_i;
+  // A switch that has not finished after 2^14 - 1 cycles is taken as done, so one port
+  // whose worm never ends cannot stop the updates of every other partition.
+  assign switch_timeout = (wait_count_q == '1);
+  assign switch_settled = (wait_count_q >= MinWait) &&
+      (fabric_fault_switch_done_i || switch_timeout);
 
   always_comb begin
     masks_moved = 1'b0;

@@ -11,6 +11,7 @@ module uk_fault_mgr_chk
     input logic                                     prepare,
     input logic                                     publish,
     input logic                                     switch_settled,
+    input logic                                     switch_timeout,
     input logic                                     fabric_fault_switch_done_i,
     input logic                                     part_fault_region_valid_i,
     input logic                                     part_fault_switch_i,
@@ -156,7 +157,7 @@ module uk_fault_mgr_chk
 
   // SEQUENCE
   a_publish_after_switch :
-  assert property (publish |-> switch_settled && fabric_fault_switch_done_i);
+  assert property (publish |-> switch_settled && (fabric_fault_switch_done_i || switch_timeout));
   a_no_bump_while_stale :
   assert property (publish |-> !bump_while_stale);
   a_labels_on_publish :

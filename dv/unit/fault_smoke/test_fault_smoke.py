@@ -26,6 +26,7 @@ SETTLE = 80  # cycles from an event or commit to a finished update, with margin
 STEP_ONE_EDGES = 6  # fault manager note, update sequence
 STEP_TWO_EDGES = 7
 AUTO_EXTRA_EDGES = 5
+SWITCH_BOUND = (1 << 14) - 1  # cycles after which a switch is taken as done
 
 EVENT_BITS = {"parity": 8, "misroute": 4, "watchdog": 2, "overflow": 1}
 
@@ -717,3 +718,24 @@ async def test_reset_mid_update(dut):
     await bench.events([(4, 4)])
     await bench.settle()
     check_published(bench, model_config([Label(4, 4)]), gens=[1] * NUM_PORTS)
+
+
+@cocotb.test()
+async def test_switch_timeout(dut):
+    """A switch that never finishes is taken as done after the bound, and updates go on."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.switch_hold = True
+    bench.sw_labels[0] = Label(3, 30)
+    await bench.commit()
+    await bench.settle(SWITCH_BOUND - 200)
+    assert bench.labels()[0] is None and (3, 30) in bench.dead()
+    await bench.settle(400)
+    check_published(bench, model_config([Label(3, 30)]), gens=[1] * NUM_PORTS)
+
+    # the next update waits for the bound again in step one and in step two
+    bench.sw_labels[1] = Label(4, 12)
+    await bench.commit()
+    await bench.settle(2 * SWITCH_BOUND + 600)
+    check_published(bench, model_config([Label(3, 30), Label(4, 12)]), gens=[2] * NUM_PORTS)
+    bench.switch_hold = False
