@@ -27,7 +27,7 @@ module uk_fault_mgr
     input  logic                 part_fault_region_valid_i,
     input  logic [AddrWidth-1:0] part_fault_region_base_i,
     input  logic [AddrWidth-1:0] part_fault_region_mask_i,
-    input  logic                 part_fault_switch_i,  // region masks switched this cycle
+    input  logic                 part_fault_switch_i,        // region masks switched this cycle
     output logic                 fault_part_abort_o,
 
     // LINK EVENTS
@@ -54,7 +54,7 @@ module uk_fault_mgr
     output logic                     fault_csr_cube0_lost_o,
     output logic                     fault_csr_overflow_o,
     output logic                     fault_csr_label_event_o,
-    output logic [NumPorts-1:0][1:0] fault_csr_port_fault_o  // {ejection, injection} over
+    output logic [NumPorts-1:0][1:0] fault_csr_port_fault_o       // {ejection, injection} over
 );
 
   localparam logic [AddrWidth-1:0] PortBits = AddrWidth'((1 << LogPorts) - 1);
@@ -94,9 +94,9 @@ module uk_fault_mgr
 
   // EVENT CAPTURE
   // Every event kind counts once per link and cycle.
-  logic [LogPorts:0][NumPorts-1:0] link_event_q;
-  logic [ NumPorts-1:0]            tx_event_q;
-  logic [ NumPorts-1:0]            rx_event_q;
+  logic [  LogPorts:0][NumPorts-1:0] link_event_q;
+  logic [NumPorts-1:0]               tx_event_q;
+  logic [NumPorts-1:0]               rx_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,10 +122,10 @@ module uk_fault_mgr
   typedef logic [2*NumPorts-1:0] uk_port_flat_t;
   typedef logic [1:0][NumPorts-1:0] uk_port_grid_t;
 
-  logic [LogPorts:0][NumPorts-1:0] link_over;
-  logic [LogPorts:0][NumPorts-1:0] link_clear;
-  logic [LogPorts:0][NumPorts-1:0] link_reraise;
-  uk_link_flat_t                   link_over_flat;
+  logic          [LogPorts:0][NumPorts-1:0] link_over;
+  logic          [LogPorts:0][NumPorts-1:0] link_clear;
+  logic          [LogPorts:0][NumPorts-1:0] link_reraise;
+  uk_link_flat_t                            link_over_flat;
 
   uk_fault_mgr_count #(
       .NumLinks(NumLevels * NumPorts),
@@ -144,8 +144,8 @@ module uk_fault_mgr
   assign link_over = uk_link_grid_t'(link_over_flat);
 
   // PORT LINK COUNTERS
-  logic [1:0][NumPorts-1:0] port_over;
-  uk_port_flat_t            port_over_flat;
+  logic          [1:0][NumPorts-1:0] port_over;
+  uk_port_flat_t                     port_over_flat;
 
   uk_fault_mgr_count #(
       .NumLinks(2 * NumPorts),
@@ -204,7 +204,7 @@ module uk_fault_mgr
   logic      [ NumBoxes-1:0]               table_stagem_fault;
   logic      [ NumBoxes-1:0]               table_stage0_fault;
   logic                                    table_force;
-  logic      [  LogPorts:0][NumPorts-1:0] table_purge;
+  logic      [   LogPorts:0][NumPorts-1:0] table_purge;
   logic                                    table_changed;
   logic                                    table_overflow;
 
@@ -238,31 +238,31 @@ module uk_fault_mgr
   // UPDATE SEQUENCE
   // A table change or a change of the active masks starts an update. The table and the
   // masks are taken into a snapshot, so a change that arrives later runs another update.
-  uk_update_state_e                                update_state_q;
-  uk_update_state_e                                update_state_d;
-  logic                                            snapshot;
-  logic                                            dirty_q;
-  logic             [WaitWidth-1:0]                wait_count_q;
-  logic                                            masks_moved;
-  logic                                            restart;
-  logic                                            stale_block;
-  logic                                            switch_settled;
-  logic                                            switch_timeout;
-  logic             [ NumPorts-1:0]                stale_any;
-  logic             [ NumPorts-1:0][AddrWidth-1:0] publish_masks_q;
-  logic             [ NumBoxes-1:0]                publish_enable_q;  // enables of the last step two
+  uk_update_state_e update_state_q;
+  uk_update_state_e update_state_d;
+  logic snapshot;
+  logic dirty_q;
+  logic [WaitWidth-1:0] wait_count_q;
+  logic masks_moved;
+  logic restart;
+  logic stale_block;
+  logic switch_settled;
+  logic switch_timeout;
+  logic [NumPorts-1:0] stale_any;
+  logic [NumPorts-1:0][AddrWidth-1:0] publish_masks_q;
+  logic [NumBoxes-1:0] publish_enable_q;  // enables of the last step two
 
-  uk_label_t        [NumLabels-1:0]                snap_labels_q;
-  logic             [ NumBoxes-1:0]                snap_stagem_fault_q;
-  logic             [ NumBoxes-1:0]                snap_stage0_fault_q;
-  logic                                            snap_force_q;
-  logic             [   LogPorts:0][ NumPorts-1:0] snap_purge_q;
-  logic             [ NumPorts-1:0][AddrWidth-1:0] snap_masks_q;
+  uk_label_t [NumLabels-1:0] snap_labels_q;
+  logic [NumBoxes-1:0] snap_stagem_fault_q;
+  logic [NumBoxes-1:0] snap_stage0_fault_q;
+  logic snap_force_q;
+  logic [LogPorts:0][NumPorts-1:0] snap_purge_q;
+  logic [NumPorts-1:0][AddrWidth-1:0] snap_masks_q;
 
-  logic             [ NumBoxes-1:0]                calc_enable_q;
-  logic                                            calc_cube0_lost_q;
-  logic             [   LogPorts:0][ NumPorts-1:0] calc_dead_q;
-  logic             [ NumPorts-1:0]                calc_bump_q;
+  logic [NumBoxes-1:0] calc_enable_q;
+  logic calc_cube0_lost_q;
+  logic [LogPorts:0][NumPorts-1:0] calc_dead_q;
+  logic [NumPorts-1:0] calc_bump_q;
 
   assign stale_any = fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i;
   assign stale_block = |(calc_bump_q & stale_any);
@@ -432,10 +432,11 @@ module uk_fault_mgr
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_label_touched[port] = 1'b0;
       for (int unsigned label = 0; label < NumLabels; label++) begin
-        if (label_changed[label] &&
-            (label_in_partition(snap_labels_q[label], AddrWidth'(port), snap_masks_q[port]) ||
-             label_in_partition(fault_all_labels_o[label], AddrWidth'(port), snap_masks_q[port])))
-        begin
+        if (label_changed[label] && (label_in_partition(
+                snap_labels_q[label], AddrWidth'(port), snap_masks_q[port]
+            ) || label_in_partition(
+                fault_all_labels_o[label], AddrWidth'(port), snap_masks_q[port]
+            ))) begin
           port_label_touched[port] = 1'b1;
         end
       end

@@ -28,8 +28,8 @@ module uk_fault_mgr_table
     output logic      [ NumBoxes-1:0]               stagem_fault_o,
     output logic      [ NumBoxes-1:0]               stage0_fault_o,
     output logic                                    force_o,
-    output logic      [  LogPorts:0][NumPorts-1:0] purge_o,
-    output logic      [  LogPorts:0][NumPorts-1:0] reraise_o,  // purged links to pick again
+    output logic      [   LogPorts:0][NumPorts-1:0] purge_o,
+    output logic      [   LogPorts:0][NumPorts-1:0] reraise_o,       // purged links to pick again
     output logic                                    changed_o,
     output logic                                    overflow_o
 );
@@ -37,24 +37,24 @@ module uk_fault_mgr_table
   localparam int unsigned IndexWidth = $clog2(NumLabels);
 
   // STATE
-  uk_label_t [NumLabels-1:0]               labels_q;
-  logic      [NumLabels-1:0]               auto_q;
-  logic      [ NumBoxes-1:0]               sw_stagem_q;
-  logic      [ NumBoxes-1:0]               sw_stage0_q;
-  logic      [ NumBoxes-1:0]               auto_stagem_q;
-  logic      [ NumBoxes-1:0]               auto_stage0_q;
-  logic                                    force_q;
-  logic      [  LogPorts:0][NumPorts-1:0] purge_q;
-  uk_label_t [NumLabels-1:0]               displaced_q;  // automatic labels a commit overwrote
+  uk_label_t [ NumLabels-1:0]               labels_q;
+  logic      [ NumLabels-1:0]               auto_q;
+  logic      [  NumBoxes-1:0]               sw_stagem_q;
+  logic      [  NumBoxes-1:0]               sw_stage0_q;
+  logic      [  NumBoxes-1:0]               auto_stagem_q;
+  logic      [  NumBoxes-1:0]               auto_stage0_q;
+  logic                                     force_q;
+  logic      [    LogPorts:0][NumPorts-1:0] purge_q;
+  uk_label_t [ NumLabels-1:0]               displaced_q;  // automatic labels a commit overwrote
 
   // REQUEST
   // A displaced label goes before a picked link. Nothing is allocated in a commit cycle.
-  logic                  request_valid;
-  logic                  request_queued;
-  logic [ IndexWidth-1:0] request_slot;
-  logic [StageWidth-1:0] request_stage;
-  logic [  LogPorts-1:0] request_link;
-  logic                  request_box;
+  logic                                     request_valid;
+  logic                                     request_queued;
+  logic      [IndexWidth-1:0]               request_slot;
+  logic      [StageWidth-1:0]               request_stage;
+  logic      [  LogPorts-1:0]               request_link;
+  logic                                     request_box;
 
   always_comb begin
     request_queued = 1'b0;
@@ -80,15 +80,15 @@ module uk_fault_mgr_table
   assign pick_taken_o = request_valid && !request_queued;
 
   // MATCH AGAINST THE TABLE
-  logic [LogPorts-1:0] sibling_out;  // other output of the same box
-  logic [LogPorts-1:0] sibling_in;  // other input of the same stage-0 box
-  logic                link_covered;
-  logic                sibling_covered;
-  logic                merge_out;
-  logic                merge_in;
-  logic [ IndexWidth-1:0] merge_slot;
-  logic                free_found;
-  logic [ IndexWidth-1:0] free_slot;
+  logic [  LogPorts-1:0] sibling_out;  // other output of the same box
+  logic [  LogPorts-1:0] sibling_in;  // other input of the same stage-0 box
+  logic                  link_covered;
+  logic                  sibling_covered;
+  logic                  merge_out;
+  logic                  merge_in;
+  logic [IndexWidth-1:0] merge_slot;
+  logic                  free_found;
+  logic [IndexWidth-1:0] free_slot;
 
   always_comb begin
     uk_label_t held;
@@ -134,11 +134,11 @@ module uk_fault_mgr_table
   // ALLOCATION
   typedef enum logic [2:0] {
     ACTION_NONE,
-    ACTION_STAGE0,     // stage-0 box bypass
-    ACTION_STAGEM,     // stage-m box bypass, slot freed
-    ACTION_TO_BOX,     // held link label widened to a box label
-    ACTION_NEW,        // new label in a free slot
-    ACTION_OVERFLOW    // no slot: purge the link
+    ACTION_STAGE0,   // stage-0 box bypass
+    ACTION_STAGEM,   // stage-m box bypass, slot freed
+    ACTION_TO_BOX,   // held link label widened to a box label
+    ACTION_NEW,      // new label in a free slot
+    ACTION_OVERFLOW  // no slot: purge the link
   } uk_action_e;
 
   uk_action_e action;
@@ -173,7 +173,7 @@ module uk_fault_mgr_table
   uk_label_t [NumLabels-1:0]               displaced_d;
   logic      [ NumBoxes-1:0]               auto_stagem_d;
   logic      [ NumBoxes-1:0]               auto_stage0_d;
-  logic      [  LogPorts:0][NumPorts-1:0] purge_d;
+  logic      [   LogPorts:0][NumPorts-1:0] purge_d;
   logic                                    table_enable;
 
   always_comb begin

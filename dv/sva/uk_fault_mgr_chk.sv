@@ -85,7 +85,7 @@ module uk_fault_mgr_chk
 
   always_comb begin
     published_dead = snap_purge_q;
-    snapshot_dead  = '0;
+    snapshot_dead = '0;
     published_dead[0] = '0;
     for (int level = 1; level <= LogPorts; level++) begin
       for (int link = 0; link < NumPorts; link++) begin
@@ -101,30 +101,35 @@ module uk_fault_mgr_chk
     bump_while_stale = 1'b0;
     for (int port = 0; port < NumPorts; port++) begin
       for (int other = 0; other < NumPorts; other++) begin
-        if (same_partition(AddrWidth'(port), AddrWidth'(other), publish_masks_q[port]) &&
-            (fault_all_gen_o[port] != fault_all_gen_o[other])) begin
+        if (same_partition(
+                AddrWidth'(port), AddrWidth'(other), publish_masks_q[port]
+            ) && (fault_all_gen_o[port] != fault_all_gen_o[other])) begin
           gen_split_published = 1'b1;
         end
-        if (same_partition(AddrWidth'(port), AddrWidth'(other), part_fault_free_mask_i[port]) &&
-            (fault_all_gen_o[port] != fault_all_gen_o[other])) begin
+        if (same_partition(
+                AddrWidth'(port), AddrWidth'(other), part_fault_free_mask_i[port]
+            ) && (fault_all_gen_o[port] != fault_all_gen_o[other])) begin
           gen_split_live = 1'b1;
         end
-        if (calc_bump_q[port] && stale_any[other] &&
-            same_partition(AddrWidth'(port), AddrWidth'(other), part_fault_free_mask_i[port])) begin
+        if (calc_bump_q[port] && stale_any[other] && same_partition(
+                AddrWidth'(port), AddrWidth'(other), part_fault_free_mask_i[port]
+            )) begin
           bump_while_stale = 1'b1;
         end
       end
     end
 
     auto_overlap = 1'b0;
-    table_full = 1'b1;
+    table_full   = 1'b1;
     for (int label = 0; label < NumLabels; label++) begin
       if (!table_labels[label].valid) table_full = 1'b0;
       for (int other = label + 1; other < NumLabels; other++) begin
         for (int link = 0; link < NumPorts; link++) begin
-          if (table_auto[label] && table_auto[other] &&
-              covers(table_labels[label], int'(table_labels[label].stage), link) &&
-              covers(table_labels[other], int'(table_labels[label].stage), link)) begin
+          if (table_auto[label] && table_auto[other] && covers(
+                  table_labels[label], int'(table_labels[label].stage), link
+              ) && covers(
+                  table_labels[other], int'(table_labels[label].stage), link
+              )) begin
             auto_overlap = 1'b1;
           end
         end
@@ -174,10 +179,15 @@ module uk_fault_mgr_chk
   // GENERATIONS
   for (genvar port = 0; port < NumPorts; port++) begin : g_gen
     a_gen_steps :
-    assert property ($changed(fault_all_gen_o[port]) |->
-        ($past(publish) && (fault_all_gen_o[port] == $past(fault_all_gen_o[port]) + 1'b1 ||
-                            fault_all_gen_o[port] <= GenWidth'(1))) ||
-        ($past(part_fault_switch_i) && (fault_all_gen_o[port] == '0)));
+    assert property ($changed(
+        fault_all_gen_o[port]
+    ) |-> ($past(
+        publish
+    ) && (fault_all_gen_o[port] == $past(
+        fault_all_gen_o[port]
+    ) + 1'b1 || fault_all_gen_o[port] <= GenWidth'(1))) || ($past(
+        part_fault_switch_i
+    ) && (fault_all_gen_o[port] == '0)));
   end
 
   a_one_gen_per_published_partition :
