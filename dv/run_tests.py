@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 import argparse
-import subprocess
 import ast
+import concurrent.futures
+import subprocess
 import os
 import pathlib
 import re
@@ -22,6 +23,7 @@ SIM_SEED = 1
 
 # The top-level build takes every core unless UK_BUILD_JOBS limits it (shared machines).
 BUILD_JOBS = int(os.environ.get("UK_BUILD_JOBS", os.cpu_count() or 2))
+TEST_JOBS = int(os.environ.get("UK_TEST_JOBS", os.cpu_count() or 2))
 
 # On an 8-port build -O1 took about three times the compile time of -O0 and ran about
 # seven times faster. Constructors and initial values run once, so they stay at -O0.
@@ -35,6 +37,7 @@ UNIT_RUNNERS = [
     ("fabric_smoke", [sys.executable, "dv/unit/fabric_smoke/run_smoke.py"]),
     ("ctrl_smoke", [sys.executable, "dv/unit/ctrl_smoke/run.py", "64"]),
     ("part_smoke", [sys.executable, "dv/unit/part_smoke/run_smoke.py"]),
+    ("fault_smoke", [sys.executable, "dv/unit/fault_smoke/run_smoke.py"]),
     ("ni_rx_smoke", ["make", "--no-print-directory", "-C", "dv/unit/ni_rx_smoke"]),
     ("model_tests", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]),
 ]
@@ -173,31 +176,42 @@ def main():
             sys.path.insert(0, str(folder))
     results = {}
     timings = {}
-    for module, names in selected.items():
+
+    def run_module(module, names):
+        """One simulator process per test module, all on the shared build."""
         module_started = time.monotonic()
-        results_xml = BUILD_DIR / module / "results.xml"
-        results_xml.parent.mkdir(parents=True, exist_ok=True)
+        module_dir = BUILD_DIR / module
+        module_dir.mkdir(parents=True, exist_ok=True)
+        results_xml = module_dir / "results.xml"
         if results_xml.exists():
             results_xml.unlink()
         try:
-            runner.test(
+            TopRunner().test(
                 test_module=module,
                 hdl_toplevel=TOP,
                 hdl_toplevel_lang="verilog",
                 build_dir=BUILD_DIR,
-                test_dir=BUILD_DIR / module,
+                test_dir=module_dir,
                 results_xml=str(results_xml),
                 testcase=names if args.only else None,
                 seed=SIM_SEED,
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
+                log_file=module_dir / "sim.log",
             )
         except Exception as failure:  # noqa: BLE001
             print(f"{module}: simulator run failed: {failure}")
+            print("\n".join((module_dir / "sim.log").read_text(errors="replace").splitlines()[-40:]))
         outcome = parse_results(results_xml, module)
-        for name in names:
-            # A test with no result crashed or never ran, so it counts as failed.
-            results[f"{module}.{name}"] = outcome.get(f"{module}.{name}", "FAIL (no result)")
         timings[module] = time.monotonic() - module_started
+        # A test with no result crashed or never ran, so it counts as failed.
+        return {f"{module}.{name}": outcome.get(f"{module}.{name}", "FAIL (no result)") for name in names}
+
+    # Modules run side by side, longest first by file size, one per core.
+    order = sorted(selected, key=lambda module: -(TEST_DIR / f"{module}.py").stat().st_size)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=TEST_JOBS) as pool:
+        futures = {module: pool.submit(run_module, module, selected[module]) for module in order}
+        for module in selected:
+            results.update(futures[module].result())
 
     issues = known_issues()
     passed = blocking = known_failed = 0
