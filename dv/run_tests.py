@@ -42,10 +42,12 @@ UNIT_RUNNERS = [
     ("model_tests", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]),
 ]
 
+# Verilation itself runs on one thread unless --verilate-jobs is given.
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign", "unique",
     "--x-initial", "unique",
+    "--verilate-jobs", str(BUILD_JOBS),
 ]
 
 
