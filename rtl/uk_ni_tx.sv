@@ -3,8 +3,9 @@ module uk_ni_tx
   import uk_pkg::*;
   import uk_ni_tx_pkg::*;
 #(
-    parameter  int unsigned NumPorts  = 64,
-    localparam int unsigned NumBoxes  = NumPorts / 2
+    parameter  int unsigned NumPorts = 64,
+    localparam int unsigned LogPorts = $clog2(NumPorts),
+    localparam int unsigned NumBoxes = NumPorts / 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,15 +42,15 @@ module uk_ni_tx
     input  logic                 part_tx_token_grant_i,
 
     input uk_label_t [NumLabels-1:0] fault_tx_labels_i,
-    input logic      [ NumBoxes-1:0] fault_tx_stagem_enable_i,
-    input logic      [ NumBoxes-1:0] fault_tx_stage0_bypass_i,
-    input logic      [ NumBoxes-1:0] fabric_tx_stagem_active_i,
-    input logic      [ GenWidth-1:0] fault_tx_gen_i,
-    output uk_link_event_t           tx_fault_event_o,  // injection link watchdog
-    output logic                     tx_fault_stale_o,  // queued head of the previous generation
+    input logic [NumBoxes-1:0] fault_tx_stagem_enable_i,
+    input logic [NumBoxes-1:0] fault_tx_stage0_bypass_i,
+    input logic [NumBoxes-1:0] fabric_tx_stagem_active_i,
+    input logic [GenWidth-1:0] fault_tx_gen_i,
+    output uk_link_event_t tx_fault_event_o,  // injection link watchdog
+    output logic tx_fault_stale_o,  // queued head of the previous generation
     /* verilator lint_off UNUSEDSIGNAL */
     // Fault threshold and leak period belong to the fault manager.
-    input uk_cfg_t                   csr_tx_cfg_i
+    input uk_cfg_t csr_tx_cfg_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -58,16 +59,26 @@ module uk_ni_tx
   // resend or copy has its own pair, and acknowledgments theirs.
   logic                 ingress_path;
   logic                 ingress_forward_available;
+  logic                 ingress_forward_wait;
   logic                 ingress_reverse_available;
+  logic                 ingress_reverse_wait;
   logic                 ingress_reverse_path_unused;
+  logic                 ingress_available;
+  logic                 ingress_wait;
   logic [AddrWidth-1:0] prep_dest;
   logic                 prep_path;
   logic                 prep_forward_available;
+  logic                 prep_forward_wait;
   logic                 prep_reverse_available;
+  logic                 prep_reverse_wait;
   logic                 prep_reverse_path_unused;
+  logic                 prep_available;
+  logic                 prep_wait;
   logic [AddrWidth-1:0] ack_path_dest;
   logic                 ack_path;
   logic                 ack_path_available_unused;
+  logic                 ack_path_wait;
+  logic                 own_box_active;
 
   uk_ni_tx_path #(
       .NumPorts(NumPorts)
@@ -79,7 +90,8 @@ module uk_ni_tx
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
       .path_o         (ingress_path),
-      .available_o    (ingress_forward_available)
+      .available_o    (ingress_forward_available),
+      .wait_o         (ingress_forward_wait)
   );
 
   uk_ni_tx_path #(
@@ -92,7 +104,8 @@ module uk_ni_tx
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
       .path_o         (ingress_reverse_path_unused),
-      .available_o    (ingress_reverse_available)
+      .available_o    (ingress_reverse_available),
+      .wait_o         (ingress_reverse_wait)
   );
 
   uk_ni_tx_path #(
@@ -105,7 +118,8 @@ module uk_ni_tx
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
       .path_o         (prep_path),
-      .available_o    (prep_forward_available)
+      .available_o    (prep_forward_available),
+      .wait_o         (prep_forward_wait)
   );
 
   uk_ni_tx_path #(
@@ -118,8 +132,19 @@ module uk_ni_tx
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
       .path_o         (prep_reverse_path_unused),
-      .available_o    (prep_reverse_available)
+      .available_o    (prep_reverse_available),
+      .wait_o         (prep_reverse_wait)
   );
+
+  // A pair waits when each direction is available or waits for a stage-m box, and not both
+  // are available. Only a pair that the labels cut is unreachable.
+  assign ingress_available = ingress_forward_available && ingress_reverse_available;
+  assign ingress_wait = !ingress_available &&
+      (ingress_forward_available || ingress_forward_wait) &&
+      (ingress_reverse_available || ingress_reverse_wait);
+  assign prep_available = prep_forward_available && prep_reverse_available;
+  assign prep_wait = !prep_available && (prep_forward_available || prep_forward_wait) &&
+                     (prep_reverse_available || prep_reverse_wait);
 
   // An acknowledgment goes out on the path chosen now even when none is clean, because its
   // data packet was already accepted and the source will time out on its own.
@@ -133,8 +158,12 @@ module uk_ni_tx
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
       .path_o         (ack_path),
-      .available_o    (ack_path_available_unused)
+      .available_o    (ack_path_available_unused),
+      .wait_o         (ack_path_wait)
   );
+
+  assign own_box_active = fault_tx_stagem_enable_i[port_index_i[LogPorts-1:1]] &&
+                          fabric_tx_stagem_active_i[port_index_i[LogPorts-1:1]];
 
   // INGRESS
   logic                        slot_free_valid;
@@ -148,7 +177,7 @@ module uk_ni_tx
   uk_ni_tx_ingress u_ingress (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .port_index_i (port_index_i),
+      .port_index_i     (port_index_i),
       .accept_enable_i  (accept_enable_i),
       .tile_tx_tvalid_i (tile_tx_tvalid_i),
       .tx_tile_tready_o (tx_tile_tready_o),
@@ -159,7 +188,8 @@ module uk_ni_tx
       .part_tx_hold_i   (part_tx_hold_i),
       .free_mask_i      (part_tx_free_mask_i),
       .path_i           (ingress_path),
-      .path_available_i (ingress_forward_available && ingress_reverse_available),
+      .path_available_i (ingress_available),
+      .path_wait_i      (ingress_wait),
       .gen_i            (fault_tx_gen_i),
       .slot_free_valid_i(slot_free_valid),
       .slot_free_index_i(slot_free_index),
@@ -199,8 +229,10 @@ module uk_ni_tx
   logic       [      NumSlots-1:0]                     slot_resync;
   logic       [      NumSlots-1:0]                     slot_unicast_in_flight;
   logic                                                slots_all_free;
+  logic       [      NumPorts-1:0][   UniSeqWidth-1:0] dest_seq;
+  logic       [      NumPorts-1:0]                     seq_advance;
+  logic       [      NumPorts-1:0]                     seq_resync;
   logic                                                launch_mcast;
-  logic                                                launch_stale;
   logic                                                ack_unicast_free;
   logic                                                mcast_complete;
   logic                                                mcast_ready;
@@ -226,7 +258,6 @@ module uk_ni_tx
       .launch_slot_i           (launch_slot),
       .launch_dest_i           (launch_dest),
       .launch_mcast_i          (launch_mcast),
-      .launch_stale_i          (launch_stale),
       .refuse_valid_i          (refuse_valid),
       .refuse_slot_i           (refuse_slot),
       .refuse_dest_i           (refuse_dest),
@@ -256,6 +287,9 @@ module uk_ni_tx
       .query_dest_i            (beat.dest),
       .query_seq_o             (query_seq),
       .query_resync_o          (query_resync),
+      .dest_seq_o              (dest_seq),
+      .seq_advance_i           (seq_advance),
+      .seq_resync_i            (seq_resync),
       .resend_valid_o          (resend_valid),
       .resend_slot_o           (resend_slot),
       .slot_dest_o             (slot_dest),
@@ -272,6 +306,7 @@ module uk_ni_tx
   // MULTICAST
   logic                 mcast_tree;
   logic                 mcast_member_busy;
+  logic                 mcast_switching;
   logic                 mcast_number_valid;
   logic [ SeqWidth-1:0] mcast_free_number;
   logic                 mcast_token_want;
@@ -287,15 +322,16 @@ module uk_ni_tx
   logic                 mcast_copy_valid;
   logic [AddrWidth-1:0] mcast_copy_dest;
   logic                 mcast_copy_retransmit;
+  logic                 mcast_copy_unicast;
   logic [ SeqWidth-1:0] mcast_number;
   logic                 mcast_idle;
 
   uk_ni_tx_mcast #(
-      .NumPorts (NumPorts)
+      .NumPorts(NumPorts)
   ) u_mcast (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .port_index_i (port_index_i),
+      .port_index_i           (port_index_i),
       .gen_i                  (fault_tx_gen_i),
       .labels_i               (fault_tx_labels_i),
       .stagem_enable_i        (fault_tx_stagem_enable_i),
@@ -305,6 +341,7 @@ module uk_ni_tx
       .head_bcast_i           (mcast_bcast),
       .head_tree_o            (mcast_tree),
       .head_member_busy_o     (mcast_member_busy),
+      .head_switching_o       (mcast_switching),
       .number_valid_o         (mcast_number_valid),
       .free_number_o          (mcast_free_number),
       .token_want_i           (mcast_token_want),
@@ -316,7 +353,6 @@ module uk_ni_tx
       .launch_dest_i          (beat.dest),
       .launch_bcast_i         (mcast_bcast),
       .launch_tree_i          (mcast_launch_tree),
-      .launch_stale_i         (launch_stale),
       .tree_tail_i            (mcast_tree_tail),
       .abort_i                (mcast_abort),
       .copy_head_i            (mcast_copy_head),
@@ -332,6 +368,10 @@ module uk_ni_tx
       .copy_valid_o           (mcast_copy_valid),
       .copy_dest_o            (mcast_copy_dest),
       .copy_retransmit_o      (mcast_copy_retransmit),
+      .copy_unicast_o         (mcast_copy_unicast),
+      .dest_seq_i             (dest_seq),
+      .seq_advance_o          (seq_advance),
+      .seq_resync_o           (seq_resync),
       .number_o               (mcast_number),
       .report_valid_o         (mcast_report_valid),
       .report_dest_o          (mcast_report_dest),
@@ -346,10 +386,12 @@ module uk_ni_tx
   logic     data_in_worm;
   logic     send_idle;
 
-  uk_ni_tx_send u_send (
+  uk_ni_tx_send #(
+      .NumPorts(NumPorts)
+  ) u_send (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .port_index_i (port_index_i),
+      .port_index_i            (port_index_i),
       .beat_valid_i            (beat_valid),
       .beat_i                  (beat),
       .beat_pop_o              (beat_pop),
@@ -357,7 +399,8 @@ module uk_ni_tx
       .hold_i                  (fabric_tx_hold_i[VcData]),
       .prep_dest_o             (prep_dest),
       .prep_path_i             (prep_path),
-      .prep_available_i        (prep_forward_available && prep_reverse_available),
+      .prep_available_i        (prep_available),
+      .prep_wait_i             (prep_wait),
       .resend_valid_i          (resend_valid),
       .resend_slot_i           (resend_slot),
       .slot_dest_i             (slot_dest),
@@ -369,6 +412,7 @@ module uk_ni_tx
       .query_resync_i          (query_resync),
       .mcast_active_i          (mcast_active),
       .mcast_tree_i            (mcast_tree),
+      .mcast_switching_i       (mcast_switching),
       .mcast_member_busy_i     (mcast_member_busy),
       .mcast_number_valid_i    (mcast_number_valid),
       .mcast_free_number_i     (mcast_free_number),
@@ -376,6 +420,8 @@ module uk_ni_tx
       .mcast_copy_valid_i      (mcast_copy_valid),
       .mcast_copy_dest_i       (mcast_copy_dest),
       .mcast_copy_retransmit_i (mcast_copy_retransmit),
+      .mcast_copy_unicast_i    (mcast_copy_unicast),
+      .dest_seq_i              (dest_seq),
       .mcast_number_i          (mcast_number),
       .mcast_slot_i            (mcast_slot),
       .mcast_bcast_o           (mcast_bcast),
@@ -390,7 +436,6 @@ module uk_ni_tx
       .launch_slot_o           (launch_slot),
       .launch_dest_o           (launch_dest),
       .launch_mcast_o          (launch_mcast),
-      .launch_stale_o          (launch_stale),
       .refuse_valid_o          (refuse_valid),
       .refuse_slot_o           (refuse_slot),
       .refuse_dest_o           (refuse_dest),
@@ -415,11 +460,13 @@ module uk_ni_tx
 
   // LINK
   logic ack_busy;
+  logic ack_stale;
+  logic watchdog_event;
 
   uk_ni_tx_link u_link (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .port_index_i (port_index_i),
+      .port_index_i      (port_index_i),
       .data_valid_i      (data_valid),
       .data_flit_i       (data_flit),
       .data_grant_o      (data_grant),
@@ -429,8 +476,13 @@ module uk_ni_tx
       .ack_req_ready_o   (tx_rx_ack_req_ready_o),
       .ack_dest_o        (ack_path_dest),
       .ack_path_i        (ack_path),
+      .ack_wait_i        (ack_path_wait),
+      .box_active_i      (own_box_active),
+      .gen_i             (fault_tx_gen_i),
       .ack_busy_o        (ack_busy),
+      .ack_stale_o       (ack_stale),
       .watchdog_limit_i  (csr_tx_cfg_i.watchdog_limit),
+      .watchdog_event_o  (watchdog_event),
       .tx_fabric_flit_o  (tx_fabric_flit_o),
       .fabric_tx_rsp_i   (fabric_tx_rsp_i),
       .fabric_tx_hold_i  (fabric_tx_hold_i),
@@ -440,7 +492,23 @@ module uk_ni_tx
   // PARTITION CONTROL
   assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;
 
-  assign tx_fault_event_o = '0;
-  assign tx_fault_stale_o = 1'b0;
+  // FAULT MANAGER
+  // The injection link has no receiver check of its own, so only the watchdog reports. Every
+  // data head leaves with the current generation, so only queued acknowledgments can be of the
+  // previous one. The bit is registered and rises in the cycle after a bump.
+  assign tx_fault_event_o = '{
+          parity: 1'b0,
+          misroute: 1'b0,
+          watchdog: watchdog_event,
+          overflow: 1'b0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_fault_stale_o <= 1'b0;
+    end else begin
+      tx_fault_stale_o <= ack_stale;
+    end
+  end
 
 endmodule

@@ -21,6 +21,7 @@ module uk_ni_tx_ingress
     // Path of tile_tx_tdest_i, chosen while the first beat arrives
     input logic                path_i,
     input logic                path_available_i,
+    input logic                path_wait_i,
     input logic [GenWidth-1:0] gen_i,
 
     input  logic                 slot_free_valid_i,
@@ -63,6 +64,7 @@ module uk_ni_tx_ingress
     beat_in.data = tile_tx_tdata_i;
     beat_in.path = path_i;
     beat_in.available = path_available_i;
+    beat_in.waiting = path_wait_i;
     beat_in.gen = gen_i;
     beat_in.outside = ((tile_tx_tdest_i ^ port_index_i) & ~free_mask_i) != '0;
     beat_in.multicast = (tile_tx_tuser_i != '0);

@@ -18,9 +18,14 @@ module uk_ni_tx_link
     output logic                        ack_req_ready_o,
     output logic        [AddrWidth-1:0] ack_dest_o,
     input  logic                        ack_path_i,
+    input  logic                        ack_wait_i,       // path needs the own stage-m box
+    input  logic                        box_active_i,     // own stage-m box enabled and switched in
+    input  logic        [ GenWidth-1:0] gen_i,
     output logic                        ack_busy_o,
+    output logic                        ack_stale_o,      // queued of the previous generation
 
-    input logic [TimerWidth-1:0] watchdog_limit_i,
+    input  logic [TimerWidth-1:0] watchdog_limit_i,
+    output logic                  watchdog_event_o,
 
     output uk_flit_t                  tx_fabric_flit_o,
     input  uk_link_rsp_t              fabric_tx_rsp_i,
@@ -34,9 +39,12 @@ module uk_ni_tx_link
     CreditWidth'(AckFifoDepth), CreditWidth'(DataFifoDepth)
   };
 
-  logic                                      ack_valid;
   uk_ack_req_t                               ack_head;
   logic                                      ack_head_path;
+  logic                                      ack_head_wait;
+  logic                                      ack_ready;
+  logic                                      ack_drop;
+  logic                                      ack_pop;
   logic                                      ack_queue_full;
   logic                                      ack_queue_empty;
   uk_header_t                                ack_header;
@@ -55,6 +63,68 @@ module uk_ni_tx_link
   logic        [NumVcs-1:0]                  abort_grant;
 
   uk_flit_t                                  flit_d;
+
+  // ACKNOWLEDGMENT QUEUE
+  // Two entries keep the ready towards the rx a flop output at full acknowledgment rate. Entry
+  // 0 is the older one, and both are visible for the generation check.
+  localparam int unsigned AckQueueDepth = 2;
+  localparam int unsigned AckCountWidth = $clog2(AckQueueDepth + 1);
+
+  typedef struct packed {
+    logic        wait_box;
+    logic        path;
+    uk_ack_req_t request;
+  } uk_ack_entry_t;
+
+  uk_ack_entry_t [AckQueueDepth-1:0] ack_queue_q;
+  logic          [AckCountWidth-1:0] ack_queue_count_q;
+  logic                              ack_push;
+  uk_ack_entry_t                     ack_entry_in;
+  logic          [AckQueueDepth-1:0] ack_entry_stale;
+  logic                              ack_first_ready;
+  logic          [AckQueueDepth-1:0] ack_entry_drop;
+  logic                              ack_index;
+
+  assign ack_push = ack_req_valid_i && ack_req_ready_o;
+  assign ack_entry_in = '{wait_box: ack_wait_i, path: ack_path_i, request: ack_req_i};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_queue_count_q <= '0;
+    end else if (ack_push && !ack_pop) begin
+      ack_queue_count_q <= ack_queue_count_q + 1'b1;
+    end else if (ack_pop && !ack_push) begin
+      ack_queue_count_q <= ack_queue_count_q - 1'b1;
+    end
+  end
+
+  // A pop from entry 1 leaves entry 0 in place
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < AckQueueDepth; entry++) begin
+      if (ack_pop && (entry >= int'(ack_index))) begin
+        if (entry < AckQueueDepth - 1) begin
+          ack_queue_q[entry] <= ack_queue_q[entry+1];
+        end
+        if (ack_push && (AckCountWidth'(entry + 1) == ack_queue_count_q)) begin
+          ack_queue_q[entry] <= ack_entry_in;
+        end
+      end else if (!ack_pop && ack_push && (AckCountWidth'(entry) == ack_queue_count_q)) begin
+        ack_queue_q[entry] <= ack_entry_in;
+      end
+    end
+  end
+
+  assign ack_queue_empty = (ack_queue_count_q == '0);
+  assign ack_queue_full  = (ack_queue_count_q == AckCountWidth'(AckQueueDepth));
+
+  always_comb begin
+    for (int entry = 0; entry < AckQueueDepth; entry++) begin
+      ack_entry_stale[entry] = (AckCountWidth'(entry) < ack_queue_count_q) &&
+                               (ack_queue_q[entry].request.gen == gen_i - 1'b1);
+    end
+  end
+
+  assign ack_stale_o = |ack_entry_stale;
 
   // ACKNOWLEDGMENT HEADER
   always_comb begin
@@ -75,6 +145,30 @@ module uk_ni_tx_link
   assign ack_dest_o = ack_req_i.dest;
   assign ack_busy_o = !ack_queue_empty;
 
+  // HELD ACKNOWLEDGMENTS
+  // One that needs the own stage-m box waits until the fabric has switched the box in, and the
+  // entry behind it may go first. One of an older generation is dropped instead, because its
+  // source ignores it and holding it could stall this port's receiver behind a switch that
+  // waits for the fabric to drain.
+  assign ack_first_ready = (ack_queue_count_q != '0) && (!ack_queue_q[0].wait_box ||
+                           (box_active_i && (ack_queue_q[0].request.gen == gen_i)));
+
+  always_comb begin
+    for (int entry = 0; entry < AckQueueDepth; entry++) begin
+      ack_entry_drop[entry] = (AckCountWidth'(entry) < ack_queue_count_q) &&
+          ack_queue_q[entry].wait_box && (ack_queue_q[entry].request.gen != gen_i);
+    end
+  end
+
+  assign ack_index = !(ack_first_ready || ack_entry_drop[0]);
+  assign ack_drop = ack_entry_drop[ack_index];
+  assign ack_head = ack_queue_q[ack_index].request;
+  assign ack_head_path = ack_queue_q[ack_index].path;
+  assign ack_head_wait = ack_queue_q[ack_index].wait_box;
+  assign ack_ready = (AckCountWidth'(ack_index) < ack_queue_count_q) &&
+                     (!ack_head_wait || (box_active_i && (ack_head.gen == gen_i)));
+  assign ack_pop = ack_grant || ack_drop;
+
   // LINK ARBITRATION
   // A watchdog tail goes first. Data and acknowledgments alternate when both are ready, so
   // an acknowledgment waits at most one flit and a data worm pauses at most one cycle.
@@ -94,7 +188,7 @@ module uk_ni_tx_link
     end else if (abort_pending_q[VcAck] && credit_ready[VcAck]) begin
       abort_grant[VcAck] = 1'b1;
       flit_d = make_flit(AckVc, 1'b0, 1'b1, 1'b1, '0);
-    end else if (ack_valid && credit_ready[VcAck] && !fabric_tx_hold_i[VcAck] &&
+    end else if (ack_ready && credit_ready[VcAck] && !fabric_tx_hold_i[VcAck] &&
                  !(last_ack_q && data_valid_i && credit_ready[VcData])) begin
       ack_grant = 1'b1;
       flit_d = ack_flit;
@@ -118,33 +212,19 @@ module uk_ni_tx_link
     end
   end
 
-  // ACKNOWLEDGMENT QUEUE
-  // Two entries keep the ready towards the rx a flop output at full acknowledgment rate.
-  localparam int unsigned AckQueueDepth = 2;
-  localparam int unsigned AckCountWidth = $clog2(AckQueueDepth + 1);
+  // WATCHDOG EVENT
+  // One pulse per expiry, registered like the box outputs report theirs
+  logic watchdog_event_q;
 
-  logic [AckCountWidth-1:0] ack_queue_count;
-  logic                     ack_queue_overflow_unused;
-  logic                     ack_queue_credit_unused;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watchdog_event_q <= 1'b0;
+    end else begin
+      watchdog_event_q <= |watchdog_fire;
+    end
+  end
 
-  uk_fifo #(
-      .Depth(AckQueueDepth),
-      .Width($bits(uk_ack_req_t) + 1)
-  ) u_ack_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (ack_req_valid_i && ack_req_ready_o),
-      .push_data_i ({ack_path_i, ack_req_i}),
-      .pop_i       (ack_grant),
-      .head_data_o ({ack_head_path, ack_head}),
-      .head_valid_o(ack_valid),
-      .overflow_o  (ack_queue_overflow_unused),
-      .credit_o    (ack_queue_credit_unused),
-      .empty_o     (ack_queue_empty),
-      .count_o     (ack_queue_count)
-  );
-
-  assign ack_queue_full = (ack_queue_count == AckCountWidth'(AckQueueDepth));
+  assign watchdog_event_o = watchdog_event_q;
 
   // CREDITS AND WATCHDOG
   // A watchdog expiry with an empty receiver reloads the counter, and outside a worm it also

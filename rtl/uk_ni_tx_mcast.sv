@@ -3,9 +3,9 @@ module uk_ni_tx_mcast
   import uk_pkg::*;
   import uk_ni_tx_pkg::*;
 #(
-    parameter  int unsigned NumPorts  = 64,
-    localparam int unsigned LogPorts  = $clog2(NumPorts),
-    localparam int unsigned NumBoxes  = NumPorts / 2
+    parameter  int unsigned NumPorts = 64,
+    localparam int unsigned LogPorts = $clog2(NumPorts),
+    localparam int unsigned NumBoxes = NumPorts / 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,6 +25,7 @@ module uk_ni_tx_mcast
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                 head_tree_o,         // the primary tree may be launched
     output logic                 head_member_busy_o,  // head_dest_i belongs to the active multicast
+    output logic                 head_switching_o,    // a member's stage-m box is switching in
     output logic                 number_valid_o,
     output logic [ SeqWidth-1:0] free_number_o,
 
@@ -40,7 +41,6 @@ module uk_ni_tx_mcast
     input logic [AddrWidth-1:0] launch_dest_i,
     input logic [AddrWidth-1:0] launch_bcast_i,
     input logic                 launch_tree_i,
-    input logic                 launch_stale_i,
     input logic                 tree_tail_i,
     input logic                 abort_i,
     input logic                 copy_head_i,
@@ -57,11 +57,17 @@ module uk_ni_tx_mcast
     input uk_ack_rcv_t ack_i,
     input logic        ack_unicast_free_i,
 
+    // Unicast numbers for members that need resynchronization
+    input  logic [NumPorts-1:0][UniSeqWidth-1:0] dest_seq_i,
+    output logic [NumPorts-1:0]                  seq_advance_o,
+    output logic [NumPorts-1:0]                  seq_resync_o,
+
     // Copies to send
     output logic                 active_o,
     output logic                 copy_valid_o,
     output logic [AddrWidth-1:0] copy_dest_o,
     output logic                 copy_retransmit_o,
+    output logic                 copy_unicast_o,     // unicast space with resync
     output logic [ SeqWidth-1:0] number_o,
 
     // Member reports
@@ -85,6 +91,9 @@ module uk_ni_tx_mcast
   logic [  NumPorts-1:0]               copy_q;
   logic [  NumPorts-1:0]               scan_q;
   logic [  NumPorts-1:0]               dropped_q;
+  logic [  NumPorts-1:0]               resync_member_q;  // mirror not trusted after a give-up
+  logic [  NumPorts-1:0]               unicast_q;  // copy goes in the unicast space
+  logic [  NumPorts-1:0]               unicast_sent_q;  // its unicast number is used
   logic                                token_request_q;
   logic                                token_release_q;
   logic [  GenWidth-1:0]               gen_q;
@@ -121,9 +130,14 @@ module uk_ni_tx_mcast
 
   assign head_member_busy_o = active_q && (((head_dest_i ^ dest_q) & ~bcast_q) == '0);
 
-  // The tree would deliver through a bypassed stage-0 box to a non-member neighbour.
+  assign head_switching_o = (head_member_boxes & stagem_enable_i & ~stagem_active_i) != '0;
+
+  // The tree would deliver through a bypassed stage-0 box to a non-member neighbour. A member
+  // given up in an earlier multicast may hold any number, so it needs a unicast copy and the
+  // tree is not sent either.
   assign head_tree_o = !(!head_bcast_i[0] && (head_dest_i[0] != port_index_i[0]) &&
-                         ((head_member_boxes & stage0_bypass_i) != '0));
+                         ((head_member_boxes & stage0_bypass_i) != '0)) &&
+                       ((launch_members & resync_member_q) == '0);
 
   // NUMBER CHOICE
   // Occupancy is rebuilt from the mirrors by a pass of one port per cycle. Numbers set during a
@@ -180,6 +194,15 @@ module uk_ni_tx_mcast
                    pending_q[ack_source];
   assign gen_change = (gen_q != gen_i);
 
+  // A unicast copy is retired by the unicast acknowledgment of its own number
+  logic ack_unicast_hit;
+
+  assign ack_unicast_hit = ack_valid_i && active_q && (ack_i.space == SPACE_UNICAST) &&
+                           (ack_i.gen == gen_i) && !ack_i.nack && pending_q[ack_source] &&
+                           unicast_q[ack_source] && unicast_sent_q[ack_source] &&
+                           (ack_i.seq[UniSeqWidth-1:0] == dest_seq_i[ack_source]);
+
+  // A receiver that accepted a unicast holds no multicast number
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mirror_q <= '0;
@@ -188,7 +211,7 @@ module uk_ni_tx_mcast
       if (ack_hit) begin
         mirror_q[ack_source] <= number_q;
         mirror_valid_q[ack_source] <= 1'b1;
-      end else if (ack_unicast_free_i) begin
+      end else if (ack_unicast_free_i || ack_unicast_hit) begin
         mirror_valid_q[ack_source] <= 1'b0;
       end
     end
@@ -200,7 +223,9 @@ module uk_ni_tx_mcast
   logic [AddrWidth-1:0] scan_dest;
   logic                 scan_path;
   logic                 scan_available;
+  logic                 scan_wait;
   logic                 scan_reverse_available;
+  logic                 scan_reverse_wait;
   logic                 scan_reverse_path_unused;
   logic                 scan_valid;
   logic                 scan_copy;
@@ -220,7 +245,8 @@ module uk_ni_tx_mcast
       .stagem_active_i(stagem_active_i),
       .stage0_bypass_i(stage0_bypass_i),
       .path_o         (scan_path),
-      .available_o    (scan_available)
+      .available_o    (scan_available),
+      .wait_o         (scan_wait)
   );
 
   uk_ni_tx_path #(
@@ -233,11 +259,14 @@ module uk_ni_tx_mcast
       .stagem_active_i(stagem_active_i),
       .stage0_bypass_i(stage0_bypass_i),
       .path_o         (scan_reverse_path_unused),
-      .available_o    (scan_reverse_available)
+      .available_o    (scan_reverse_available),
+      .wait_o         (scan_reverse_wait)
   );
 
+  // A member whose path waits for a stage-m box gets a copy, which waits at the sender
   assign scan_drop = scan_valid && pending_q[scan_member] &&
-                     !(scan_available && scan_reverse_available);
+                     !((scan_available || scan_wait) &&
+                       (scan_reverse_available || scan_reverse_wait));
   assign scan_copy = scan_valid && pending_q[scan_member] && !scan_drop && (!tree_q || scan_path);
 
   // COPIES AND REPORTS
@@ -256,6 +285,7 @@ module uk_ni_tx_mcast
   assign copy_dest_o = AddrWidth'(copy_member_q);
   assign copy_valid_o = active_q && slot_ready_i && copy_q[copy_member_q];
   assign copy_retransmit_o = retransmit_q;
+  assign copy_unicast_o = unicast_q[copy_member_q];
   assign number_o = number_q;
   assign active_o = active_q;
 
@@ -279,6 +309,8 @@ module uk_ni_tx_mcast
       copy_q <= '0;
       scan_q <= '0;
       dropped_q <= '0;
+      unicast_q <= '0;
+      unicast_sent_q <= '0;
       gen_q <= '0;
     end else begin
       gen_q <= gen_i;
@@ -286,14 +318,15 @@ module uk_ni_tx_mcast
       if (launch_i) begin
         active_q <= 1'b1;
         number_q <= free_number_o;
-        retransmit_q <= launch_stale_i;
+        retransmit_q <= 1'b0;
         tree_q <= launch_tree_i;
         dest_q <= launch_dest_i;
         bcast_q <= launch_bcast_i;
         pending_q <= launch_members;
         scan_q <= launch_members;
-        // A tree sent with the old generation reaches nobody, so every member gets a copy
-        copy_q <= launch_stale_i ? launch_members : '0;
+        copy_q <= '0;
+        unicast_q <= launch_members & resync_member_q;
+        unicast_sent_q <= '0;
       end else if (complete_o || abort_i || slot_dropped_i) begin
         active_q <= 1'b0;
         pending_q <= '0;
@@ -312,8 +345,10 @@ module uk_ni_tx_mcast
         end
         if (copy_head_i) begin
           copy_q[copy_member_q] <= 1'b0;
+          unicast_sent_q[copy_member_q] <= unicast_sent_q[copy_member_q] ||
+                                           unicast_q[copy_member_q];
         end
-        if (ack_hit) begin
+        if (ack_hit || ack_unicast_hit) begin
           pending_q[ack_source] <= 1'b0;
           copy_q[ack_source] <= 1'b0;
         end
@@ -340,6 +375,49 @@ module uk_ni_tx_mcast
       end
       if (active_q && !launch_i && copy_drop_i && pending_q[copy_member_q]) begin
         dropped_q[copy_member_q] <= 1'b1;
+      end
+    end
+  end
+
+  // GIVEN-UP MEMBERS
+  // A member is given up when it becomes unreachable or when the whole multicast is dropped.
+  // It may or may not hold the number, so its mirror is not trusted until a unicast from this
+  // port is acknowledged. A unicast copy already sent has used its number, so the next unicast
+  // to that member takes the following one and carries resync.
+  logic [NumPorts-1:0] give_up;
+  logic [NumPorts-1:0] unicast_hit_member;
+
+  always_comb begin
+    give_up = '0;
+    if (active_q && !launch_i) begin
+      if (scan_drop) begin
+        give_up[scan_member] = 1'b1;
+      end
+      if (copy_drop_i && pending_q[copy_member_q]) begin
+        give_up[copy_member_q] = 1'b1;
+      end
+      if (slot_dropped_i) begin
+        give_up = give_up | pending_q;
+      end
+    end
+    unicast_hit_member = '0;
+    unicast_hit_member[ack_source] = ack_unicast_hit;
+  end
+
+  assign seq_advance_o = (give_up & unicast_q & unicast_sent_q) | unicast_hit_member;
+  assign seq_resync_o  = give_up & unicast_q & unicast_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_member_q <= '0;
+    end else begin
+      for (int q = 0; q < NumPorts; q++) begin
+        if (give_up[q]) begin
+          resync_member_q[q] <= 1'b1;
+        end else if (ack_valid_i && (ack_source == LogPorts'(q)) &&
+                     (ack_unicast_hit || ack_unicast_free_i)) begin
+          resync_member_q[q] <= 1'b0;
+        end
       end
     end
   end

@@ -16,7 +16,8 @@ module uk_ni_tx_path
     input  logic      [ NumBoxes-1:0] stagem_active_i,
     input  logic      [ NumBoxes-1:0] stage0_bypass_i,
     output logic                      path_o,           // 1 takes the secondary path
-    output logic                      available_o
+    output logic                      available_o,
+    output logic                      wait_o            // secondary path waits for its box
 );
 
   localparam int unsigned BoxWidth = LogPorts - 1;
@@ -30,6 +31,7 @@ module uk_ni_tx_path
   logic primary_usable;
   logic secondary_usable;
   logic secondary_exists;
+  logic secondary_pending;
   logic primary_good;
   logic secondary_good;
 
@@ -43,6 +45,7 @@ module uk_ni_tx_path
   assign primary_usable = !stage0_bypass_i[dest_box] || (source[0] == dest[0]);
   assign secondary_usable = !stage0_bypass_i[dest_box] || (source[0] != dest[0]);
   assign secondary_exists = stagem_enable_i[source_box] && stagem_active_i[source_box];
+  assign secondary_pending = stagem_enable_i[source_box] && !stagem_active_i[source_box];
 
   // LABEL MATCH
   // The stage-i link of the primary path is d[m-1..i] s[i-1..0], the secondary flips bit 0.
@@ -75,5 +78,8 @@ module uk_ni_tx_path
   assign secondary_good = secondary_exists && secondary_usable && (secondary_hit == '0);
   assign path_o = !primary_good;
   assign available_o = primary_good || secondary_good;
+
+  // An enabled box that the fabric has not switched in yet will be in the path
+  assign wait_o = !primary_good && secondary_pending && secondary_usable && (secondary_hit == '0);
 
 endmodule

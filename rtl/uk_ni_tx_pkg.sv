@@ -17,6 +17,7 @@ package uk_ni_tx_pkg;
     logic [uk_pkg::DataWidth-1:0] data;
     logic                         path;
     logic                         available;
+    logic                         waiting;     // path waits for a stage-m box to switch in
     logic [uk_pkg::GenWidth-1:0]  gen;
     logic                         outside;     // destination outside the partition
     logic                         multicast;   // nonzero tuser

@@ -2,7 +2,10 @@
 module uk_ni_tx_send
   import uk_pkg::*;
   import uk_ni_tx_pkg::*;
-(
+#(
+    parameter  int unsigned NumPorts = 64,
+    localparam int unsigned LogPorts = $clog2(NumPorts)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic [AddrWidth-1:0] port_index_i,  // own port number, tied to a constant
@@ -17,10 +20,11 @@ module uk_ni_tx_send
     input  logic        [GenWidth-1:0] gen_i,
     input  logic                       hold_i,
 
-    // Path of the next buffer worm, registered here
+    // Path of the next buffer worm or waiting packet, registered here
     output logic [AddrWidth-1:0] prep_dest_o,
     input  logic                 prep_path_i,
     input  logic                 prep_available_i,
+    input  logic                 prep_wait_i,
 
     // Slot contents
     input logic                                       resend_valid_i,
@@ -34,32 +38,34 @@ module uk_ni_tx_send
     input logic                                       query_resync_i,
 
     // Multicast
-    input  logic                 mcast_active_i,
-    input  logic                 mcast_tree_i,
-    input  logic                 mcast_member_busy_i,
-    input  logic                 mcast_number_valid_i,
-    input  logic [ SeqWidth-1:0] mcast_free_number_i,
-    input  logic                 mcast_token_granted_i,
-    input  logic                 mcast_copy_valid_i,
-    input  logic [AddrWidth-1:0] mcast_copy_dest_i,
-    input  logic                 mcast_copy_retransmit_i,
-    input  logic [ SeqWidth-1:0] mcast_number_i,
-    input  logic [SlotWidth-1:0] mcast_slot_i,
+    input logic mcast_active_i,
+    input logic mcast_tree_i,
+    input logic mcast_switching_i,  // a member's stage-m box is switching in
+    input logic mcast_member_busy_i,
+    input logic mcast_number_valid_i,
+    input logic [SeqWidth-1:0] mcast_free_number_i,
+    input logic mcast_token_granted_i,
+    input logic mcast_copy_valid_i,
+    input logic [AddrWidth-1:0] mcast_copy_dest_i,
+    input logic mcast_copy_retransmit_i,
+    input logic mcast_copy_unicast_i,
+    input logic [NumPorts-1:0][UniSeqWidth-1:0] dest_seq_i,
+    input logic [SeqWidth-1:0] mcast_number_i,
+    input logic [SlotWidth-1:0] mcast_slot_i,
     output logic [AddrWidth-1:0] mcast_bcast_o,
-    output logic                 mcast_token_want_o,
-    output logic                 mcast_launch_o,
-    output logic                 mcast_launch_tree_o,
-    output logic                 mcast_tree_tail_o,
-    output logic                 mcast_abort_o,
-    output logic                 mcast_copy_head_o,
-    output logic                 mcast_copy_drop_o,
+    output logic mcast_token_want_o,
+    output logic mcast_launch_o,
+    output logic mcast_launch_tree_o,
+    output logic mcast_tree_tail_o,
+    output logic mcast_abort_o,
+    output logic mcast_copy_head_o,
+    output logic mcast_copy_drop_o,
 
     // Slot events
     output logic                            launch_valid_o,
     output logic       [     SlotWidth-1:0] launch_slot_o,
     output logic       [     AddrWidth-1:0] launch_dest_o,
     output logic                            launch_mcast_o,
-    output logic                            launch_stale_o,
     output logic                            refuse_valid_o,
     output logic       [     SlotWidth-1:0] refuse_slot_o,
     output logic       [     AddrWidth-1:0] refuse_dest_o,
@@ -120,6 +126,8 @@ module uk_ni_tx_send
 
   logic prep_valid_q;
   logic prep_copy_q;
+  logic prep_head_q;
+  logic prep_wait_q;
   logic [SlotWidth-1:0] prep_slot_q;
   logic [AddrWidth-1:0] prep_dest_q;
   logic prep_path_q;
@@ -134,6 +142,8 @@ module uk_ni_tx_send
   uk_header_t copy_header;
   logic resend_pick;
   logic copy_pick;
+  logic head_pick;
+  logic head_recheck;
   logic destination_outside;
   logic multicast;
   logic [AddrWidth-1:0] bcast_masked;
@@ -193,11 +203,11 @@ module uk_ni_tx_send
     new_header.dest = beat_i.dest;
     new_header.source = port_index_i;
     new_header.bcast = '0;
-    new_header.path = beat_i.path;
+    new_header.path = head_recheck ? prep_path_q : beat_i.path;
     new_header.retransmit = 1'b0;
     new_header.resync = query_resync_i;
     new_header.seq = SeqWidth'(query_seq_i);
-    new_header.gen = beat_i.gen;
+    new_header.gen = head_recheck ? gen_i : beat_i.gen;
 
     resend_header.pkt_type = PKT_DATA;
     resend_header.space = SPACE_UNICAST;
@@ -219,17 +229,19 @@ module uk_ni_tx_send
     tree_header.retransmit = 1'b0;
     tree_header.resync = 1'b0;
     tree_header.seq = mcast_free_number_i;
-    tree_header.gen = beat_i.gen;
+    tree_header.gen = gen_i;
 
+    // A member given up earlier gets its copy in the unicast space with resync
     copy_header.pkt_type = PKT_DATA;
-    copy_header.space = SPACE_MULTICAST;
+    copy_header.space = mcast_copy_unicast_i ? SPACE_UNICAST : SPACE_MULTICAST;
     copy_header.dest = prep_dest_q;
     copy_header.source = port_index_i;
     copy_header.bcast = '0;
     copy_header.path = prep_path_q;
     copy_header.retransmit = mcast_copy_retransmit_i;
-    copy_header.resync = 1'b0;
-    copy_header.seq = mcast_number_i;
+    copy_header.resync = mcast_copy_unicast_i;
+    copy_header.seq = mcast_copy_unicast_i ? SeqWidth'(dest_seq_i[prep_dest_q[LogPorts-1:0]]) :
+                                             mcast_number_i;
     copy_header.gen = gen_i;
   end
 
@@ -254,22 +266,30 @@ module uk_ni_tx_send
   // BUFFER WORM PREPARATION
   // The path of the next resend or copy is chosen a cycle ahead and used only while the
   // same worm is still due under the same generation. Until then nothing else starts, so
-  // resends and copies keep their priority over new packets.
+  // resends and copies keep their priority over new packets. With no buffer worm due, the
+  // same path logic rechecks a unicast at the queue head that waits for a stage-m box or whose
+  // path was chosen in an older generation, so every head leaves with the current one.
 
-  assign prep_dest_o = resend_valid_i ? slot_dest_i[resend_slot_i] : mcast_copy_dest_i;
+  assign head_recheck = !beat_i.multicast && (beat_i.waiting || (beat_i.gen != gen_i));
+  assign prep_dest_o = resend_valid_i ? slot_dest_i[resend_slot_i] :
+                       mcast_copy_valid_i ? mcast_copy_dest_i : beat_i.dest;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_valid_q <= 1'b0;
       prep_copy_q <= 1'b0;
+      prep_head_q <= 1'b0;
+      prep_wait_q <= 1'b0;
       prep_slot_q <= '0;
       prep_dest_q <= '0;
       prep_path_q <= 1'b0;
       prep_available_q <= 1'b0;
       prep_gen_q <= '0;
     end else begin
-      prep_valid_q <= resend_valid_i || mcast_copy_valid_i;
-      prep_copy_q <= !resend_valid_i;
+      prep_valid_q <= resend_valid_i || mcast_copy_valid_i || beat_valid_i;
+      prep_copy_q <= !resend_valid_i && mcast_copy_valid_i;
+      prep_head_q <= !resend_valid_i && !mcast_copy_valid_i;
+      prep_wait_q <= prep_wait_i;
       prep_slot_q <= resend_slot_i;
       prep_dest_q <= prep_dest_o;
       prep_path_q <= prep_path_i;
@@ -279,11 +299,19 @@ module uk_ni_tx_send
   end
 
   assign buffer_due = resend_valid_i || mcast_copy_valid_i;
-  assign prep_current = prep_valid_q && (prep_gen_q == gen_i) &&
-      (prep_copy_q ? (!resend_valid_i && mcast_copy_valid_i && (mcast_copy_dest_i == prep_dest_q))
-                   : (resend_valid_i && (resend_slot_i == prep_slot_q)));
-  assign resend_pick = prep_current && !prep_copy_q && !hold_i;
+  always_comb begin
+    if (prep_head_q) begin
+      prep_current = !buffer_due && beat_valid_i && (beat_i.dest == prep_dest_q);
+    end else if (prep_copy_q) begin
+      prep_current = !resend_valid_i && mcast_copy_valid_i && (mcast_copy_dest_i == prep_dest_q);
+    end else begin
+      prep_current = resend_valid_i && (resend_slot_i == prep_slot_q);
+    end
+    prep_current = prep_current && prep_valid_q && (prep_gen_q == gen_i);
+  end
+  assign resend_pick = prep_current && !prep_copy_q && !prep_head_q && !hold_i;
   assign copy_pick = prep_current && prep_copy_q && !hold_i;
+  assign head_pick = prep_current && prep_head_q;
 
   assign destination_outside = beat_i.outside;
   assign multicast = beat_i.multicast;
@@ -309,7 +337,6 @@ module uk_ni_tx_send
     beat_pop_o = 1'b0;
     launch_valid_o = 1'b0;
     launch_mcast_o = 1'b0;
-    launch_stale_o = 1'b0;
     mcast_token_want_o = 1'b0;
     mcast_launch_o = 1'b0;
     mcast_launch_tree_o = 1'b0;
@@ -334,7 +361,10 @@ module uk_ni_tx_send
     unique case (state_q)
       SEND_IDLE: begin
         if (resend_pick) begin
-          if (!prep_available_q) begin
+          // A pair whose stage-m box is still switching in waits, only a label drops it
+          if (prep_wait_q) begin
+            state_d = SEND_IDLE;
+          end else if (!prep_available_q) begin
             drop_valid = 1'b1;
             drop_code  = STATUS_DROPPED;
           end else begin
@@ -348,7 +378,9 @@ module uk_ni_tx_send
             end
           end
         end else if (copy_pick) begin
-          if (!prep_available_q) begin
+          if (prep_wait_q) begin
+            state_d = SEND_IDLE;
+          end else if (!prep_available_q) begin
             mcast_copy_drop_o = 1'b1;
           end else begin
             flit_valid_o = 1'b1;
@@ -361,7 +393,8 @@ module uk_ni_tx_send
             end
           end
         end else if (beat_valid_i && !buffer_due) begin
-          if (destination_outside || !beat_i.available) begin
+          if (destination_outside ||
+              (!beat_i.available && !beat_i.waiting && (beat_i.multicast || !head_recheck))) begin
             refuse_valid_o = 1'b1;
             refuse_code_o = destination_outside ? STATUS_OUTSIDE : STATUS_UNREACHABLE;
             beat_pop_o = 1'b1;
@@ -370,19 +403,22 @@ module uk_ni_tx_send
             end
           end else if (multicast) begin
             // Without a tree the payload only goes into the buffer, and every member gets a copy
-            if (mcast_ready && mcast_tree_i) begin
-              mcast_token_want_o = 1'b1;
-              if (mcast_token_granted_i && !hold_i) begin
-                flit_valid_o = 1'b1;
-                flit_o = make_flit(DataVc, 1'b1, 1'b0, 1'b0, tree_header);
-                if (flit_grant_i) begin
-                  launch_valid_o = 1'b1;
-                  launch_mcast_o = 1'b1;
-                  launch_stale_o = (beat_i.gen != gen_i);
-                  mcast_launch_o = 1'b1;
-                  mcast_launch_tree_o = 1'b1;
-                  crc_head_load = 1'b1;
-                  state_d = SEND_NEW;
+            // A tree waits while a member's stage-m box switches in, so that no member has
+            // to hold its answer for that box.
+            if (mcast_tree_i) begin
+              if (mcast_ready && !mcast_switching_i) begin
+                mcast_token_want_o = 1'b1;
+                if (mcast_token_granted_i && !hold_i) begin
+                  flit_valid_o = 1'b1;
+                  flit_o = make_flit(DataVc, 1'b1, 1'b0, 1'b0, tree_header);
+                  if (flit_grant_i) begin
+                    launch_valid_o = 1'b1;
+                    launch_mcast_o = 1'b1;
+                    mcast_launch_o = 1'b1;
+                    mcast_launch_tree_o = 1'b1;
+                    crc_head_load = 1'b1;
+                    state_d = SEND_NEW;
+                  end
                 end
               end
             end else if (mcast_ready) begin
@@ -392,12 +428,29 @@ module uk_ni_tx_send
               crc_head_load = 1'b1;
               state_d = SEND_STORE;
             end
+          end else if (head_recheck) begin
+            // Launched on the path chosen in the cycle before, refused only for a label
+            if (head_pick && !prep_available_q && !prep_wait_q) begin
+              refuse_valid_o = 1'b1;
+              refuse_code_o = STATUS_UNREACHABLE;
+              beat_pop_o = 1'b1;
+              if (!beat_i.last) begin
+                state_d = SEND_DISCARD;
+              end
+            end else if (head_pick && prep_available_q && !hold_i && !mcast_member_busy_i) begin
+              flit_valid_o = 1'b1;
+              flit_o = make_flit(DataVc, 1'b1, 1'b0, 1'b0, new_header);
+              if (flit_grant_i) begin
+                launch_valid_o = 1'b1;
+                crc_head_load = 1'b1;
+                state_d = SEND_NEW;
+              end
+            end
           end else if (!hold_i && !mcast_member_busy_i) begin
             flit_valid_o = 1'b1;
             flit_o = make_flit(DataVc, 1'b1, 1'b0, 1'b0, new_header);
             if (flit_grant_i) begin
               launch_valid_o = 1'b1;
-              launch_stale_o = (beat_i.gen != gen_i);
               crc_head_load = 1'b1;
               state_d = SEND_NEW;
             end

@@ -23,7 +23,6 @@ module uk_ni_tx_slots
     input logic       [     SlotWidth-1:0] launch_slot_i,
     input logic       [     AddrWidth-1:0] launch_dest_i,
     input logic                            launch_mcast_i,
-    input logic                            launch_stale_i,
     input logic                            refuse_valid_i,
     input logic       [     SlotWidth-1:0] refuse_slot_i,
     input logic       [     AddrWidth-1:0] refuse_dest_i,
@@ -62,6 +61,11 @@ module uk_ni_tx_slots
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [UniSeqWidth-1:0] query_seq_o,
     output logic                   query_resync_o,
+
+    // Unicast numbers of multicast members that need resynchronization
+    output logic [NumPorts-1:0][UniSeqWidth-1:0] dest_seq_o,
+    input  logic [NumPorts-1:0]                  seq_advance_i,
+    input  logic [NumPorts-1:0]                  seq_resync_i,
 
     // Slot contents for the sender
     output logic                                     resend_valid_o,
@@ -371,10 +375,9 @@ module uk_ni_tx_slots
           state_q[k] <= SLOT_FREE;
         end
 
-        // Resend flags, a set in the same cycle as a resend head wins. A packet launched with
-        // the generation before a change goes again once it is complete.
+        // Resend flags, a set in the same cycle as a resend head wins
         if (launch_valid_i && (launch_slot_i == SlotWidth'(k))) begin
-          resend_q[k] <= launch_stale_i && !launch_mcast_i;
+          resend_q[k] <= 1'b0;
         end else if (resend_set[k]) begin
           resend_q[k] <= 1'b1;
         end else if ((resend_head_i && (resend_current_i == SlotWidth'(k))) || ack_free[k] ||
@@ -420,11 +423,21 @@ module uk_ni_tx_slots
       if (dropping_valid && !mcast_q[dropping_slot] && !dropping_remaining) begin
         resync_pending_q[dropping_dest[LogPorts-1:0]] <= 1'b1;
       end
+
+      // A unicast copy of a multicast resynchronizes its member when it is acknowledged. No
+      // unicast to a member is in flight meanwhile, so these never meet the updates above.
+      for (int q = 0; q < NumPorts; q++) begin
+        if (seq_advance_i[q]) begin
+          next_seq_q[q] <= next_seq_q[q] + 1'b1;
+          resync_pending_q[q] <= seq_resync_i[q];
+        end
+      end
     end
   end
 
   assign query_seq_o = next_seq_q[query_dest_i[LogPorts-1:0]];
   assign query_resync_o = resync_pending_q[query_dest_i[LogPorts-1:0]];
+  assign dest_seq_o = next_seq_q;
 
   // SLOT CONTENTS
   assign slot_dest_o = dest_q;

@@ -37,7 +37,37 @@ module uk_ni_tx_chk
     input logic                                            launch_valid,
     input logic           [SlotWidth-1:0]                  launch_slot,
     input logic                                            complete_valid,
-    input logic           [SlotWidth-1:0]                  complete_slot
+    input logic           [SlotWidth-1:0]                  complete_slot,
+
+    // Stage-m box waits, link events and previous generation
+    input logic           [ GenWidth-1:0]                  fault_tx_gen_i,
+    input uk_link_event_t                                  tx_fault_event_o,
+    input logic                                            tx_fault_stale_o,
+    input logic           [   NumVcs-1:0]                  watchdog_fire,
+    input logic                                            ack_grant,
+    input logic                                            ack_drop,
+    input logic                                            ack_head_wait,
+    input logic           [ GenWidth-1:0]                  ack_head_gen,
+    input logic                                            own_box_active,
+    input logic                                            beat_waiting,
+    input logic                                            beat_multicast,
+    input logic                                            refuse_valid,
+    input uk_status_e                                      refuse_code,
+    input logic                                            prep_available_q,
+    input logic                                            prep_wait_q,
+    input logic                                            head_pick,
+    input logic                                            resend_pick,
+    input logic                                            copy_pick,
+    input logic                                            send_drop_valid,
+    input logic                                            copy_drop,
+    input logic                                            mcast_switching,
+    input logic                                            part_tx_hold_i,
+    input logic                                            slot_allocate_hold,
+
+    // Members given up in an earlier multicast
+    input logic                                            tree_resync_member,
+    input logic                                            mcast_copy_head,
+    input logic                                            mcast_copy_unicast
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -224,6 +254,80 @@ module uk_ni_tx_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
                    tx_tile_status_valid_o |-> tx_tile_status_code_o != STATUS_NONE);
 
+  uk_header_t link_header;
+
+  assign link_header = uk_header_t'(tx_fabric_flit_o.data);
+
+  // STAGE-M BOX WAITS
+  // A unicast that waits for a stage-m box leaves only on a path chosen with the box in, and
+  // only a label refuses or drops a pair.
+  a_waiting_launch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   launch_valid && beat_waiting && !beat_multicast |-> head_pick && prep_available_q);
+
+  a_refuse_not_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   refuse_valid && (refuse_code == STATUS_UNREACHABLE) |->
+                   beat_multicast ? !beat_waiting : (!beat_waiting || (head_pick && !prep_wait_q)));
+
+  a_resend_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   (resend_pick || copy_pick) && prep_wait_q |-> !send_drop_valid && !copy_drop);
+
+  a_tree_not_switching :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   mcast_launch_tree |-> !mcast_switching);
+
+  // A held acknowledgment leaves only through the switched-in box in its own generation
+  a_ack_wait_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   ack_grant && ack_head_wait |-> own_box_active && (ack_head_gen == fault_tx_gen_i));
+
+  a_ack_drop_stale :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   ack_drop |-> ack_head_wait && (ack_head_gen != fault_tx_gen_i) && !ack_grant);
+
+  // GIVEN-UP MEMBERS
+  // A member whose mirror is not trusted gets no tree and a unicast copy with resync
+  a_tree_trusted_members :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   mcast_launch_tree |-> !tree_resync_member);
+
+  a_copy_unicast_space :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   mcast_copy_head |=> tx_fabric_flit_o.valid && tx_fabric_flit_o.head &&
+                   ((link_header.space == SPACE_UNICAST) == $past(mcast_copy_unicast)) &&
+                   (link_header.resync == $past(mcast_copy_unicast)));
+
+  // INJECTION LINK EVENT
+  a_watchdog_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_fault_event_o.watchdog == $past(|watchdog_fire));
+
+  a_event_watchdog_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   !tx_fault_event_o.parity && !tx_fault_event_o.misroute &&
+                   !tx_fault_event_o.overflow);
+
+  // PREVIOUS GENERATION
+  // Every data head leaves with the generation current when it was formed. An acknowledgment
+  // of the previous generation was counted in the previous-generation bit.
+  a_head_current_gen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_fabric_flit_o.valid && tx_fabric_flit_o.head &&
+                   (tx_fabric_flit_o.vc == 1'(VcData)) |-> link_header.gen == $past(fault_tx_gen_i));
+
+  a_stale_ack_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_fabric_flit_o.valid && (tx_fabric_flit_o.vc == 1'(VcAck)) &&
+                   tx_fabric_flit_o.head && (link_header.gen == $past(fault_tx_gen_i) - 1'b1) |->
+                   tx_fault_stale_o);
+
+  // PARTITION HOLD
+  a_hold_no_new_packet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   part_tx_hold_i |-> !slot_allocate_hold);
+
   a_idle_means_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) tx_part_idle_o |-> !data_in_worm);
 
@@ -259,5 +363,31 @@ bind uk_ni_tx uk_ni_tx_chk u_chk (
     .launch_valid           (launch_valid),
     .launch_slot            (launch_slot),
     .complete_valid         (complete_valid),
-    .complete_slot          (complete_slot)
+    .complete_slot          (complete_slot),
+    .fault_tx_gen_i         (fault_tx_gen_i),
+    .tx_fault_event_o       (tx_fault_event_o),
+    .tx_fault_stale_o       (tx_fault_stale_o),
+    .watchdog_fire          (u_link.watchdog_fire),
+    .ack_grant              (u_link.ack_grant),
+    .ack_drop               (u_link.ack_drop),
+    .ack_head_wait          (u_link.ack_head_wait),
+    .ack_head_gen           (u_link.ack_head.gen),
+    .own_box_active         (own_box_active),
+    .beat_waiting           (beat.waiting),
+    .beat_multicast         (beat.multicast),
+    .refuse_valid           (refuse_valid),
+    .refuse_code            (refuse_code),
+    .prep_available_q       (u_send.prep_available_q),
+    .prep_wait_q            (u_send.prep_wait_q),
+    .head_pick              (u_send.head_pick),
+    .resend_pick            (u_send.resend_pick),
+    .copy_pick              (u_send.copy_pick),
+    .send_drop_valid        (u_send.drop_valid),
+    .copy_drop              (u_send.mcast_copy_drop_o),
+    .mcast_switching        (mcast_switching),
+    .part_tx_hold_i         (part_tx_hold_i),
+    .slot_allocate_hold     (slot_allocate),
+    .tree_resync_member     ((u_mcast.launch_members & u_mcast.resync_member_q) != '0),
+    .mcast_copy_head        (mcast_copy_head),
+    .mcast_copy_unicast     (mcast_copy_unicast)
 );

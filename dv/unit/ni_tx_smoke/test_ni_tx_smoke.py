@@ -112,6 +112,29 @@ def choose_path(source, dest, labels, stagem_enable, stage0_bypass):
     return 1, False
 
 
+def pair_state(source, dest, labels, stagem_enable, stagem_active, stage0_bypass):
+    """'send' with the path bit, 'wait' for a stage-m box, or 'refuse' for a pair.
+
+    A direction whose only clean path exchanges in an enabled box that the fabric does not
+    report active yet waits. The pair needs both directions.
+    """
+
+    def direction(a, b):
+        path, available = choose_path(a, b, labels, stagem_enable & stagem_active, stage0_bypass)
+        if available:
+            return "ok", path
+        path, available = choose_path(a, b, labels, stagem_enable, stage0_bypass)
+        return ("wait", 1) if available else ("cut", None)
+
+    forward, path = direction(source, dest)
+    reverse, _ = direction(dest, source)
+    if forward == "ok" and reverse == "ok":
+        return "send", path
+    if "cut" in (forward, reverse):
+        return "refuse", None
+    return "wait", None
+
+
 # TESTBENCH
 class Bench:
     def __init__(self, dut):
@@ -143,6 +166,9 @@ class Bench:
         self.token_log = []  # (cycle, request, release)
         self.grant_delay = 3
         self.request_cycles = 0
+        self.event_cycles = []  # cycles with any injection link event bit
+        self.event_words = []
+        self.stale = []  # previous-generation bit per cycle
 
     async def start(self):
         dut = self.dut
@@ -194,11 +220,12 @@ class Bench:
             value |= word << (11 * index)
         self.dut.fault_tx_labels_i.value = value
 
-    def set_stages(self, stagem_enable=0, stage0_bypass=0):
+    def set_stages(self, stagem_enable=0, stage0_bypass=0, stagem_active=None):
         self.stagem_enable = stagem_enable
         self.stage0_bypass = stage0_bypass
+        self.stagem_active = stagem_enable if stagem_active is None else stagem_active
         self.dut.fault_tx_stagem_enable_i.value = stagem_enable
-        self.dut.fabric_tx_stagem_active_i.value = stagem_enable
+        self.dut.fabric_tx_stagem_active_i.value = self.stagem_active
         self.dut.fault_tx_stage0_bypass_i.value = stage0_bypass
 
     def send(self, dest, words, tuser=0):
@@ -265,6 +292,11 @@ class Bench:
         if request or release:
             self.token_log.append((self.cycle, request, release))
         self.request_cycles = self.request_cycles + 1 if request else 0
+        event = int(dut.tx_fault_event_o.value)
+        if event:
+            self.event_cycles.append(self.cycle)
+            self.event_words.append(event)
+        self.stale.append(int(dut.tx_fault_stale_o.value))
         if int(dut.tx_tile_status_valid_o.value):
             self.status.append(
                 (self.cycle, int(dut.tx_tile_status_code_o.value), int(dut.tx_tile_status_dest_o.value))
@@ -972,9 +1004,387 @@ async def generation_change_in_queue(dut):
     dut.fabric_tx_hold_i.value = 0
     await bench.wait_idle()
     await bench.wait(20)
-    # the path was chosen under generation 0, so that copy keeps it and goes again at once
+    # the path is chosen again under generation 3, and the packet goes once
     worms = bench.worms[0]
-    assert len(worms) == 2, len(worms)
-    check_data_worm(worms[0], 27, words, seq=0, gen=0)
-    check_data_worm(worms[1], 27, words, seq=0, gen=3, retransmit=1)
+    assert len(worms) == 1, len(worms)
+    check_data_worm(worms[0], 27, words, seq=0, gen=3)
+    bench.check_errors()
+
+
+# STAGE-M BOX SWITCHING IN
+def data_heads(bench, dest=None):
+    heads = []
+    for worm in bench.worms[0]:
+        if worm.get("stray"):
+            continue
+        head = header_fields(worm["flits"][0]["data"])
+        if dest is None or head["dest"] == dest:
+            heads.append((worm, head))
+    return heads
+
+
+def ack_heads(bench):
+    return [header_fields(w["flits"][0]["data"]) for w in bench.worms[1]]
+
+
+@cocotb.test()
+async def secondary_waits_for_box(dut):
+    random.seed(24)
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_cfg(timeout=80)
+    early = random_words(2)
+    bench.send(9, early)
+    await bench.wait_idle()
+
+    # A label on the primary path to 40 is committed with the stage-m enables, and the fabric
+    # has not yet switched the own box in.
+    everything = (1 << (NUM_PORTS // 2)) - 1
+    own = 1 << (PORT >> 1)
+    label = (1, 0, 3, path_links(PORT, 40, False)[3])
+    bench.set_labels([label])
+    bench.set_stages(stagem_enable=everything, stagem_active=everything & ~own)
+    dut.fault_tx_gen_i.value = 1
+    assert pair_state(PORT, 40, [label], everything, everything & ~own, 0) == ("wait", None)
+    assert pair_state(PORT, 9, [label], everything, everything & ~own, 0) == ("send", 0)
+    assert pair_state(PORT, 40, [label], everything, everything, 0) == ("send", 1)
+    held = random_words(3)
+    bench.send(40, held)
+    # current generation, needs the exchange: held; older generation: dropped; other: sent
+    bench.request_ack(40, 6, gen=1)
+    bench.request_ack(40, 7, gen=0)
+    bench.request_ack(9, 2, gen=1)
+    await bench.wait(200)
+    assert not data_heads(bench, 40), "packet sent through a box that is not switched in"
+    assert not bench.status, f"waiting pair reported {bench.status}"
+    resends = [h for _, h in data_heads(bench, 9) if h["retransmit"]]
+    assert len(resends) >= 2, "resend to another destination stopped by the waiting packet"
+    assert all(h["gen"] == 1 and h["path"] == 0 for h in resends)
+    assert [(a["dest"], a["seq"]) for a in ack_heads(bench)] == [(9, 2)], ack_heads(bench)
+    assert int(dut.tx_part_idle_o.value) == 0
+
+    bench.set_stages(stagem_enable=everything)
+    await bench.wait(40)
+    worms = data_heads(bench, 40)
+    assert len(worms) == 1, len(worms)
+    check_data_worm(worms[0][0], 40, held, seq=0, gen=1, path=1)
+    acks = ack_heads(bench)
+    assert [(a["dest"], a["seq"], a["gen"], a["path"]) for a in acks] == [
+        (9, 2, 1, 0), (40, 6, 1, 1)], acks
+
+    # The reverse path of the next pair needs the stage-m box of the destination
+    reverse_dest = None
+    for dest in range(NUM_PORTS):
+        if (dest >> 1) in (PORT >> 1, 9 >> 1, 40 >> 1):
+            continue
+        back = (1, 0, 2, path_links(dest, PORT, False)[2])
+        if pair_state(PORT, dest, [back], everything, everything & ~(1 << (dest >> 1)), 0) == (
+                "wait", None) and choose_path(PORT, dest, [back], everything, 0) == (0, True):
+            reverse_dest = dest
+            break
+    assert reverse_dest is not None
+    far = 1 << (reverse_dest >> 1)
+    bench.set_labels([back])
+    bench.set_stages(stagem_enable=everything, stagem_active=everything & ~far)
+    dut.fault_tx_gen_i.value = 2
+    words = random_words(4)
+    bench.send(reverse_dest, words)
+    await bench.wait(60)
+    assert not data_heads(bench, reverse_dest) and not bench.status
+    bench.set_stages(stagem_enable=everything)
+    await bench.wait(40)
+    worms = data_heads(bench, reverse_dest)
+    assert len(worms) == 1
+    check_data_worm(worms[0][0], reverse_dest, words, seq=0, gen=2, path=0)
+
+    # A pair that the labels cut is still refused
+    for dest in (9, 40, reverse_dest):
+        bench.ack(dest, 0, gen=2)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 1
+    cut = (1, 0, 6, path_links(PORT, 40, True)[6])
+    bench.set_labels([label, cut])
+    bench.set_stages(stagem_enable=everything, stagem_active=everything & ~own)
+    dut.fault_tx_gen_i.value = 3
+    assert pair_state(PORT, 40, [label, cut], everything, everything & ~own, 0)[0] == "refuse"
+    bench.send(40, random_words(2))
+    await bench.wait_idle()
+    await bench.wait(5)
+    assert [(c, d) for _, c, d in bench.status] == [(STATUS_UNREACHABLE, 40)], bench.status
+    bench.check_errors()
+
+
+@cocotb.test()
+async def injection_watchdog_event(dut):
+    random.seed(25)
+    bench = Bench(dut)
+    await bench.start()
+    limit = 20
+    bench.set_cfg(watchdog=limit)
+    # One expiry with an empty receiver reloads the counter
+    bench.lose_credits = 2
+    bench.send(9, random_words(3))
+    await bench.wait(80)
+    assert len(bench.event_cycles) == 1, bench.event_cycles
+    # A receiver that keeps its flits expires once per limit, each expiry one pulse
+    bench.drain_probability = 0.0
+    start = bench.cycle
+    bench.send(9, random_words(6))
+    await bench.wait(200)
+    later = [c for c in bench.event_cycles if c > start]
+    assert len(later) >= 5, later
+    assert all(b - a == limit for a, b in zip(later, later[1:])), later
+    assert all(word == 0b0010 for word in bench.event_words), bench.event_words
+    bench.drain_probability = 1.0
+    await bench.wait(100)
+    bench.check_errors()
+
+
+@cocotb.test()
+async def previous_generation_bit(dut):
+    random.seed(26)
+    bench = Bench(dut)
+    await bench.start()
+    # A packet queued under generation 0 behind the link hold leaves with generation 1
+    dut.fabric_tx_hold_i.value = 1
+    words = random_words(3)
+    bench.send(27, words)
+    await bench.wait(10)
+    dut.fault_tx_gen_i.value = 1
+    await bench.wait(10)
+    dut.fabric_tx_hold_i.value = 0
+    await bench.wait(30)
+    assert len(bench.worms[0]) == 1
+    check_data_worm(bench.worms[0][0], 27, words, seq=0, gen=1)
+    assert not any(bench.stale), "a queued head was counted"
+
+    # Acknowledgments waiting for credit: only the previous generation counts
+    bench.drain_probability = 0.0
+    # the first two take both credits, the next two wait in the queue, the last behind them
+    for seq, gen in ((1, 1), (2, 1), (3, 3), (5, 1), (4, 0)):
+        bench.request_ack(40, seq, gen=gen)
+    await bench.wait(30)
+    queued = int(dut.u_link.ack_queue_count_q.value)
+    assert queued == 2, queued
+    assert not any(bench.stale[-20:]), "current or older generations counted"
+    bench.drain_probability = 1.0
+    await bench.wait(30)
+    acks = ack_heads(bench)
+    assert [a["seq"] for a in acks] == [1, 2, 3, 5, 4]
+    assert any(bench.stale[-30:]), "previous-generation acknowledgment not counted"
+    assert not any(bench.stale[-5:])
+
+    # A unicast that waited for a stage-m box leaves with the current generation
+    everything = (1 << (NUM_PORTS // 2)) - 1
+    own = 1 << (PORT >> 1)
+    label = (1, 0, 3, path_links(PORT, 40, False)[3])
+    bench.set_labels([label])
+    bench.set_stages(stagem_enable=everything, stagem_active=everything & ~own)
+    dut.fault_tx_gen_i.value = 2
+    bench.send(40, random_words(2))
+    await bench.wait(20)
+    dut.fault_tx_gen_i.value = 3
+    mark = bench.cycle
+    await bench.wait(20)
+    assert not any(bench.stale[mark:]), "waiting packet counted"
+    bench.set_stages(stagem_enable=everything)
+    await bench.wait(30)
+    head = data_heads(bench, 40)[0][1]
+    assert head["gen"] == 3 and head["path"] == 1, head
+    bench.check_errors()
+
+
+@cocotb.test()
+async def given_up_member_resync(dut):
+    random.seed(27)
+    bench = Bench(dut)
+    await bench.start()
+    members = members_of(16, 0b000011)
+    label = (1, 0, 1, path_links(PORT, 18, False)[1])
+    lost = [q for q in members if not choose_path(PORT, q, [label], 0, 0)[1]]
+    assert 18 in lost and len(lost) < len(members)
+    bench.set_labels([label])
+    words = random_words(3)
+    bench.send(16, words, tuser=0b000011)
+    await bench.wait(60)
+    assert [(c, d) for _, c, d in bench.status] == [(5, q) for q in lost], bench.status
+    for member in members:
+        if member not in lost:
+            bench.ack(member, 0, space=1)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 1
+
+    # A given-up member may hold number 0 or not, so the next multicast sends no tree and gives
+    # that member a unicast copy with resync and its next unicast number.
+    bench.set_labels([])
+    dut.fault_tx_gen_i.value = 1
+    bench.token_log.clear()
+    second = random_words(5)
+    bench.send(16, second, tuser=0b000011)
+    await bench.wait(150)
+    assert not bench.token_log, "token taken with a member to resynchronize"
+    worms = bench.worms[0][1:]
+    assert len(worms) == len(members), len(worms)
+    numbers = set()
+    for worm, member in zip(worms, members):
+        head = header_fields(worm["flits"][0]["data"])
+        if member in lost:
+            check_data_worm(worm, member, second, seq=0, gen=1, space=0, resync=1, path=0)
+        else:
+            check_data_worm(worm, member, second, seq=head["seq"], gen=1, space=1, path=0)
+            numbers.add(head["seq"])
+    assert len(numbers) == 1 and 0 not in numbers, numbers
+    number = numbers.pop()
+    for member in members:
+        if member in lost:
+            bench.ack(member, 0, gen=1)
+        else:
+            bench.ack(member, number, space=1, gen=1)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 1, "unicast acknowledgment did not retire the copy"
+
+    # Resynchronized: the tree is back, and the next unicast takes the following number
+    third = random_words(2)
+    bench.send(16, third, tuser=0b000011)
+    await bench.wait(80)
+    tree = bench.worms[0][-1]
+    head = header_fields(tree["flits"][0]["data"])
+    assert head["space"] == 1 and head["bcast"] == 0b000011 and head["dest"] == 16, head
+    assert bench.token_log, "no token for the tree"
+    for member in members:
+        bench.ack(member, head["seq"], space=1, gen=1)
+    await bench.wait(10)
+    bench.send(18, words)
+    await bench.wait_idle()
+    check_data_worm(bench.worms[0][-1], 18, words, seq=1, gen=1)
+    bench.check_errors()
+
+
+# RETRANSMISSION AND RECOVERY
+@cocotb.test()
+async def per_slot_timers(dut):
+    random.seed(28)
+    bench = Bench(dut)
+    await bench.start()
+    timeout = 100
+    bench.set_cfg(timeout=timeout)
+    first = random_words(2)
+    second = random_words(2)
+    bench.send(11, first)
+    await bench.wait(50)
+    bench.send(12, second)
+    await bench.wait(130)
+    # each destination's packet expires on its own timer
+    sends = {dest: [w["start"] for w, _ in data_heads(bench, dest)] for dest in (11, 12)}
+    assert len(sends[11]) == 2 and len(sends[12]) == 2, sends
+    for dest in (11, 12):
+        gap = sends[dest][1] - sends[dest][0]
+        assert timeout <= gap <= timeout + 25, (dest, gap)
+    check_data_worm(data_heads(bench, 12)[1][0], 12, second, seq=0, retransmit=1)
+    bench.check_errors()
+
+
+@cocotb.test()
+async def generation_bump_new_path(dut):
+    random.seed(29)
+    bench = Bench(dut)
+    await bench.start()
+    everything = (1 << (NUM_PORTS // 2)) - 1
+    bench.set_stages(stagem_enable=everything)
+    payloads = {40: random_words(3), 9: random_words(2)}
+    for dest, words in payloads.items():
+        bench.send(dest, words)
+    await bench.wait_idle()
+    # the retransmission timer is off, so only the bump resends
+    label = (1, 0, 3, path_links(PORT, 40, False)[3])
+    bench.set_labels([label])
+    dut.fault_tx_gen_i.value = 1
+    bump = bench.cycle
+    await bench.wait(60)
+    for dest, words in payloads.items():
+        path, available = choose_path(PORT, dest, [label], everything, 0)
+        assert available
+        worms = data_heads(bench, dest)
+        assert len(worms) == 2, (dest, len(worms))
+        check_data_worm(worms[1][0], dest, words, seq=0, retransmit=1, gen=1, path=path)
+        assert worms[1][0]["start"] - bump < 40, "resend not at once"
+    assert data_heads(bench, 40)[1][1]["path"] == 1
+    # acknowledgments of the old generation free nothing, those of the new one do
+    bench.ack(40, 0, gen=0)
+    bench.ack(9, 0, gen=0)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 0
+    bench.ack(40, 0, gen=1)
+    bench.ack(9, 0, gen=1)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 1
+    bench.check_errors()
+
+
+@cocotb.test()
+async def retry_limit_off(dut):
+    random.seed(30)
+    bench = Bench(dut)
+    await bench.start()
+    # a zero limit, the value after reset, resends for ever and reports nothing
+    bench.set_cfg(timeout=30)
+    words = random_words(2)
+    bench.send(50, words)
+    await bench.wait(800)
+    worms = data_heads(bench, 50)
+    assert len(worms) > 16, len(worms)
+    for worm, _ in worms[1:]:
+        check_data_worm(worm, 50, words, seq=0, retransmit=1)
+    assert not bench.status, bench.status
+    bench.ack(50, 0)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 1
+    bench.check_errors()
+
+
+# PARTITION HOLD
+@cocotb.test()
+async def partition_hold(dut):
+    random.seed(31)
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_cfg(timeout=60)
+    started = random_words(16)
+    bench.send(3, started)
+    await bench.wait(4)
+    assert 0 < bench.beat_index < 16
+    dut.part_tx_hold_i.value = 1
+    later = random_words(2)
+    bench.send(4, later)
+    bench.request_ack(20, 9)
+    await bench.wait(100)
+    # the started packet finished, the next one was not taken, acknowledgments and resends ran
+    assert bench.sent_packets == 1 and bench.beat_index == 0
+    worms = data_heads(bench)
+    assert [h["dest"] for _, h in worms if not h["retransmit"]] == [3]
+    assert any(h["retransmit"] for _, h in worms), "no resend during the hold"
+    check_data_worm(worms[0][0], 3, started, seq=0)
+    assert [(a["dest"], a["seq"]) for a in ack_heads(bench)] == [(20, 9)]
+    assert int(dut.tx_part_idle_o.value) == 0, "idle with a packet outstanding"
+    bench.ack(3, 0)
+    await bench.wait(10)
+    # idle although the tile still offers the held packet
+    assert int(dut.tx_part_idle_o.value) == 1
+    assert int(dut.tile_tx_tvalid_i.value) == 1 and not int(dut.tx_tile_tready_o.value)
+    bench.request_ack(21, 3)
+    await bench.wait(1)
+    assert int(dut.tx_part_idle_o.value) == 0, "idle with an acknowledgment queued"
+    dut.part_tx_hold_i.value = 0
+    await bench.wait_idle()
+    check_data_worm(data_heads(bench, 4)[0][0], 4, later, seq=0)
+
+    # A multicast holds its token from the request to the tail, and the port is not idle
+    bench.grant_delay = 10
+    idle_with_token = []
+    bench.send(8, random_words(4), tuser=0b000010)
+    for _ in range(40):
+        await bench.wait(1)
+        if int(dut.tx_part_token_request_o.value) and int(dut.tx_part_idle_o.value):
+            idle_with_token.append(bench.cycle)
+    assert bench.token_log and not idle_with_token, idle_with_token
     bench.check_errors()
