@@ -115,7 +115,10 @@ source itself is a member when it lies in that subcube.
 The ingress accepts one beat per cycle when the network has room. A packet is refused
 whole, with no beat reaching any egress, when its destination lies outside the source's
 partition or when the pair is unreachable under the current fault labels. A refused
-packet is still consumed at the ingress and reported once on the status port.
+packet is still consumed at the ingress and reported once on the status port. A pair whose
+only clean path in either direction needs a stage-m box that is enabled but not yet
+switched into the path is not refused. Its packet waits at the ingress until the box is in
+the path, and later packets of the same ingress wait behind it.
 
 .. list-table:: Ingress status codes
    :header-rows: 1
@@ -128,7 +131,7 @@ packet is still consumed at the ingress and reported once on the status port.
      - destination outside the source's partition, packet refused
    * - 2
      - unreachable
-     - pair unreachable, packet refused
+     - pair unreachable under the fault labels, packet refused
    * - 3
      - overlength
      - 17th beat seen, packet aborted in flight and the rest discarded up to ``tlast``
@@ -137,7 +140,8 @@ packet is still consumed at the ingress and reported once on the status port.
      - retry limit reached (the limit is off after reset)
    * - 5
      - dropped
-     - outstanding packet dropped because its pair became unreachable
+     - outstanding packet dropped because its pair became unreachable, or multicast member
+       given up (the member's port is reported)
    * - 6
      - memory error
      - uncorrectable word in the retransmission buffer, packet not resent
@@ -308,7 +312,9 @@ outstanding.
 The generation (2 bits) is equal for all ports of a partition and is bumped by the fault
 manager when a label, enable or bypass change affects that partition. The receiver drops
 data of another generation. On a bump the source resends everything outstanding at
-once, on the newly selected paths.
+once, on the newly selected paths. A data head always carries the generation current when
+it leaves the source, on a path chosen under that generation. A packet still queued at a
+bump gets a new path and is sent once.
 
 A packet that ends before its first payload word produces no egress beat and is not
 acknowledged.

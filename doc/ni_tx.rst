@@ -60,18 +60,59 @@ report has gone out. Beats after the 16th are accepted and dropped without the q
 The sequence number of a destination advances when the tail of a good first send leaves.
 A refused or aborted packet never advances it.
 
-The header carries the generation that was current when its path was chosen. When the
-generation has changed before the head leaves, the packet is still sent, the receivers
-drop it, and its slot is marked for resend at once. A multicast tree in that case is
-followed by copies to every member. This keeps a path chosen under old labels from ever
-carrying the new generation.
+Every data head leaves with the generation that is current in the cycle it is formed. A
+unicast whose path was chosen under an older generation is checked again at the queue head
+(see below) and gets a new path before its head is formed, so a path chosen under old
+labels never carries the new generation. A multicast tree does not depend on the ingress
+path and takes the current generation when it starts.
+
+Waiting for a stage-m box
+-------------------------
+
+A pair whose only clean path exchanges in a stage-m box that is enabled
+(``fault_tx_stagem_enable_i``) but not yet reported in the path
+(``fabric_tx_stagem_active_i``) waits. Each direction of the pair is one of available,
+waiting or cut, and the pair waits when neither direction is cut and not both are
+available. The box in question is the own one for the data direction and the
+destination's for the acknowledgment direction.
+
+A waiting unicast stays at the head of the beat queue. While no resend or copy is due,
+the path logic of the buffer worms follows the queue head, and the packet is launched one
+cycle after that logic reports the pair available, with that path and the current
+generation. The same check refuses the packet with code 2 if a label cuts the pair
+meanwhile. Resends and multicast copies whose pair waits stay marked and are not dropped.
+
+What is held and why it cannot close a wait cycle:
+
+* A waiting unicast holds the beat queue, so later packets of the tile wait behind it. The
+  fabric switches a stage-m box in once the injection links of the box are at a worm
+  boundary with their credits home, and that never depends on this port taking a new
+  packet.
+* A waiting resend or copy holds the buffer worms behind it. They are new worms too, and
+  the fabric does not wait for new worms either.
+* A multicast tree waits at the queue head while the stage-m box of any member is enabled
+  and not yet in the path, so that no member has to hold its answer for that box.
+* An acknowledgment whose own path needs the own box waits in the acknowledgment queue,
+  and the entry behind it may go first. One of an older generation is dropped instead of
+  held, because its source ignores it anyway.
+
+Acknowledgments are the only traffic the fabric drain depends on, because a receiver stalls
+its data VC while its acknowledgment queue is full. An acknowledgment of the current
+generation that needs the own box can only answer a packet that its source launched while
+the box was already in the path, since every source applies the rule above to both
+directions. Within one generation an enabled box that is in the path stays in it, because
+the fault manager bumps the generation whenever it changes an enable. Such an
+acknowledgment is therefore never held for long. Old-generation acknowledgments are
+dropped. So no receiver can stall behind a held acknowledgment while the switch that would
+release it waits for that receiver.
 
 Refusals
 --------
 
 The sender refuses a packet at the queue head when its destination lies outside the
-partition (code 1) or when the data path or the acknowledgment path of the pair is
-unavailable (code 2). It pops the whole packet without sending a flit and reports it once.
+partition (code 1) or when the labels cut the data path or the acknowledgment path of the
+pair (code 2). A pair that only waits for a stage-m box is not refused. The sender pops the
+whole packet without sending a flit and reports it once.
 
 Link arbitration
 ----------------
@@ -90,8 +131,10 @@ and nothing is sent. They load to full in the cycle after it falls.
 
 The watchdog counts cycles with credits outstanding, no credit returned and the receiver
 not blocked. At ``watchdog_limit`` it restarts, and with the receiver empty it reloads the
-counter and queues an aborted tail as described above. The transmitter has no port for the
-watchdog event itself, so an expiry on an injection link is not counted anywhere.
+counter and queues an aborted tail as described above. Every expiry, on either VC, gives
+one registered pulse on ``tx_fault_event_o.watchdog`` in the next cycle, as a box output
+reports its own. The other event bits stay zero, because the injection link has no
+receiver check in the transmitter.
 
 Acknowledgments
 ===============
@@ -105,7 +148,19 @@ Acknowledgments to inject wait in a two-entry queue, so the ready towards the rx
 register output. Each one takes the path of this port to its destination, chosen when the
 request enters the queue, and ``bcast`` carries the CRC-6. When neither path is clean, the
 acknowledgment still goes out with the secondary path bit, because dropping it would gain
-nothing.
+nothing. An entry whose path waits for the own stage-m box is handled as described above.
+The older entry goes first unless it is held, so the order of acknowledgments is free only
+in that case.
+
+Previous generation
+-------------------
+
+``tx_fault_stale_o`` is high while the acknowledgment queue holds an entry whose
+generation equals ``fault_tx_gen_i - 1`` (modulo 4). It is registered, so it rises in the
+cycle after the bump that makes an entry stale and falls in the cycle after the last such
+entry has left. Data heads are not counted, because each one leaves with the current
+generation. Entries two or more generations behind are not counted either. The fault
+manager must therefore not bump a partition again in the cycle right after a bump.
 
 Retransmission
 ==============
@@ -150,7 +205,7 @@ during a pass are kept beside it, so it never misses a value that a port may hol
 mirror takes the number when that member acknowledges the multicast and is cleared when a
 unicast acknowledgment from that port frees a slot.
 
-Normally the primary tree is sent with the path bit clear. The token request is raised
+Normally the primary tree is sent with the path bit clear and the current generation. The token request is raised
 once the multicast is at the queue head and free to start, and the head waits for
 ``part_tx_token_grant_i``. ``tx_part_token_release_o`` pulses in the cycle that the tail
 (or an aborted tail) is on the link, and the request drops in that cycle.
@@ -171,6 +226,30 @@ completes, and its slot is freed, when the scan has finished and no member is pe
 retry-limit drop or a buffer error ends the whole multicast with one report for
 ``tdest``.
 
+Given-up members
+----------------
+
+A member given up (no path, or pending when the whole multicast is dropped) may or may not
+hold the number, so its mirror is no longer trusted. We keep one flag per port for this.
+The next multicast that includes a flagged member sends no tree. Every member then gets a
+copy, and a flagged member's copy goes in the unicast space with the resync flag and the
+next unicast number of that port. It is retired by the unicast acknowledgment of that
+number, which also advances the number and clears the mirror and the flag. A unicast
+acknowledgment that frees a slot of that port clears the flag too. A flagged member
+given up again after its unicast copy went out leaves the number used, and the next
+unicast to it carries resync.
+
+Partition hold
+==============
+
+``part_tx_hold_i`` only closes the ingress at a packet boundary. A packet whose first beat
+was taken is taken to its end, and no first beat is taken while the hold is high. Packets
+already in the beat queue, resends, copies, acknowledgments and status reports go on.
+``tx_part_idle_o`` is high only when every slot is free, the acknowledgment queue is empty,
+no beat is queued or partly taken, the sender is between worms and the multicast logic has
+no active multicast, no member report and no token request. A packet that the tile offers
+but the hold keeps out does not count.
+
 Status reports
 ==============
 
@@ -184,7 +263,12 @@ Verification
 The bound checker ``uk_ni_tx_chk`` asserts the AXI4-Stream rules at the ingress and the
 acknowledgment request port, credit bounds and credit conservation against the link, no
 flit during a resync, zero idle flits, parity, worm framing per VC, single-flit
-acknowledgments, slot ownership on allocate, launch and completion, and the token rules.
+acknowledgments, slot ownership on allocate, launch and completion, the token rules, the
+stage-m box waits (no launch, refusal or drop of a waiting pair, no tree while a member's
+box switches in, held acknowledgments sent only through the box in the path, dropped only
+when old), every data head with the current generation, previous-generation
+acknowledgments counted, the watchdog event, no new packet under the partition hold, and
+no tree and a unicast-space copy for a given-up member.
 
 The unit smoke test (``dv/unit/ni_tx_smoke``, run by ``run_smoke.py`` in that folder)
 builds the 64-port configuration with assertions on and random initial register values,
@@ -192,11 +276,15 @@ and runs it against a link partner written in the test. Expected headers, paths,
 implementation of the interface specification in the test, with ``zlib`` for the CRC-32.
 It covers the 2-cycle head latency, back-to-back payload, sequence numbers, the four-packet
 window, streaming with credit back-pressure, refusals, the secondary path, overlength,
-timeout resend, go-back-N, generation change (also while a packet waits in the queue),
-the retry limit, acknowledgment injection during a data worm, both holds, the watchdog
-reload, the link resync, corrected and uncorrectable buffer words, a pair that becomes
-unreachable, and multicast (tree, copies, the bypass rule, resend to a missing member,
-order against unicasts, an unreachable member). One random case sends 120 packets to six
+timeout resend, per-slot timers, go-back-N, generation change (also while a packet waits
+in the queue, and onto a new path), acknowledgments of another generation, the retry limit
+and its zero value, acknowledgment injection during a data worm, the link hold and the
+partition hold, the watchdog reload and its events, the link resync, corrected and
+uncorrectable buffer words, a pair that becomes unreachable, a pair waiting for the own
+and for the destination's stage-m box, held and dropped acknowledgments, the
+previous-generation bit, and multicast (tree, copies, the bypass rule, resend to a
+missing member, order against unicasts, an unreachable member, a given-up member's
+unicast copy). One random case sends 120 packets to six
 destinations with credit stalls, 20% of acknowledgments lost and two generation changes,
 and checks exactly-once, in-order delivery through a receiver that applies the go-back-N
 rules of the interface specification.
@@ -206,7 +294,9 @@ Open points
 
 * The interface specification does not yet say what a multicast does with an unreachable
   member, a retry-limit drop or a buffer error. The behavior above is our choice.
-* A member that was given up keeps its old mirror, although it may have accepted the
-  number. A later multicast could then reuse a value that it holds.
 * A box label at stage m has no don't-care bit, because a stage-m box pairs bit 0.
+* The no-deadlock argument for held acknowledgments rests on the fault manager bumping
+  the generation with every enable change. It was reasoned, not model-checked.
+* A waiting unicast blocks the tile's later packets to other destinations until the box
+  is in the path.
 * There is no random-traffic test against the reference model yet, and no proof.

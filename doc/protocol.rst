@@ -86,7 +86,7 @@ Multicast numbers
   copy goes in the unicast space with the resync flag and its next unicast number, and is
   retired by a unicast acknowledgment (decision). Keeping the old mirror instead loses a
   later multicast whose number the member still holds (run ``proto_no_resync_copy``).
-  This rule is not yet in the interface specification or the transmitter note.
+  The transmitter note describes how ``uk_ni_tx`` builds it.
 
 Transmitter state pipeline
 --------------------------
