@@ -146,9 +146,12 @@ no slot are ignored.
 
 Acknowledgments to inject wait in a two-entry queue, so the ready towards the rx is a
 register output. Each one takes the path of this port to its destination, chosen when the
-request enters the queue, and ``bcast`` carries the CRC-6. When neither path is clean, the
-acknowledgment still goes out with the secondary path bit, because dropping it would gain
-nothing. An entry whose path waits for the own stage-m box is handled as described above.
+request enters the queue, and ``bcast`` carries the CRC-6. When neither path is clean and
+none waits for a box, an acknowledgment of the current generation still goes out with the
+secondary path bit, because dropping it would gain nothing. One of another generation is
+dropped, because its source ignores it and on the link it could only be lost or counted as
+a misroute. An entry whose path waits for the own stage-m box is handled as described
+above.
 The older entry goes first unless it is held, so the order of acknowledgments is free only
 in that case.
 
@@ -205,10 +208,10 @@ during a pass are kept beside it, so it never misses a value that a port may hol
 mirror takes the number when that member acknowledges the multicast and is cleared when a
 unicast acknowledgment from that port frees a slot.
 
-Normally the primary tree is sent with the path bit clear and the current generation. The token request is raised
-once the multicast is at the queue head and free to start, and the head waits for
-``part_tx_token_grant_i``. ``tx_part_token_release_o`` pulses in the cycle that the tail
-(or an aborted tail) is on the link, and the request drops in that cycle.
+Normally the primary tree is sent with the path bit clear and the current generation. The
+token request is raised once the multicast is at the queue head and free to start, and the
+head waits for ``part_tx_token_grant_i``. ``tx_part_token_release_o`` pulses in the cycle
+that the tail (or an aborted tail) is on the link, and the request drops in that cycle.
 
 When ``bcast[0]`` is clear, ``tdest[0]`` differs from the source bit 0 and a member's
 stage-0 box is bypassed, no tree is sent. The payload then only goes into the buffer, and
@@ -272,8 +275,9 @@ no tree and a unicast-space copy for a given-up member.
 
 The unit smoke test (``dv/unit/ni_tx_smoke``, run by ``run_smoke.py`` in that folder)
 builds the 64-port configuration with assertions on and random initial register values,
-and runs it against a link partner written in the test. Expected headers, paths, CRC-32 and CRC-6 come from an
-implementation of the interface specification in the test, with ``zlib`` for the CRC-32.
+and runs it against a link partner written in the test. Expected headers, paths, CRC-32
+and CRC-6 come from an implementation of the interface specification in the test, with
+``zlib`` for the CRC-32.
 It covers the 2-cycle head latency, back-to-back payload, sequence numbers, the four-packet
 window, streaming with credit back-pressure, refusals, the secondary path, overlength,
 timeout resend, per-slot timers, go-back-N, generation change (also while a packet waits

@@ -76,7 +76,7 @@ module uk_ni_tx
   logic                 prep_wait;
   logic [AddrWidth-1:0] ack_path_dest;
   logic                 ack_path;
-  logic                 ack_path_available_unused;
+  logic                 ack_path_available;
   logic                 ack_path_wait;
   logic                 own_box_active;
 
@@ -158,7 +158,7 @@ module uk_ni_tx
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
       .path_o         (ack_path),
-      .available_o    (ack_path_available_unused),
+      .available_o    (ack_path_available),
       .wait_o         (ack_path_wait)
   );
 
@@ -477,6 +477,7 @@ module uk_ni_tx
       .ack_dest_o        (ack_path_dest),
       .ack_path_i        (ack_path),
       .ack_wait_i        (ack_path_wait),
+      .ack_cut_i         (!ack_path_available && !ack_path_wait),
       .box_active_i      (own_box_active),
       .gen_i             (fault_tx_gen_i),
       .ack_busy_o        (ack_busy),

@@ -19,6 +19,7 @@ module uk_ni_tx_link
     output logic        [AddrWidth-1:0] ack_dest_o,
     input  logic                        ack_path_i,
     input  logic                        ack_wait_i,       // path needs the own stage-m box
+    input  logic                        ack_cut_i,        // no path, nor one to wait for
     input  logic                        box_active_i,     // own stage-m box enabled and switched in
     input  logic        [ GenWidth-1:0] gen_i,
     output logic                        ack_busy_o,
@@ -72,6 +73,7 @@ module uk_ni_tx_link
 
   typedef struct packed {
     logic        wait_box;
+    logic        cut;
     logic        path;
     uk_ack_req_t request;
   } uk_ack_entry_t;
@@ -86,7 +88,12 @@ module uk_ni_tx_link
   logic                              ack_index;
 
   assign ack_push = ack_req_valid_i && ack_req_ready_o;
-  assign ack_entry_in = '{wait_box: ack_wait_i, path: ack_path_i, request: ack_req_i};
+  assign ack_entry_in = '{
+          wait_box: ack_wait_i,
+          cut: ack_cut_i,
+          path: ack_path_i,
+          request: ack_req_i
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,14 +156,16 @@ module uk_ni_tx_link
   // One that needs the own stage-m box waits until the fabric has switched the box in, and the
   // entry behind it may go first. One of an older generation is dropped instead, because its
   // source ignores it and holding it could stall this port's receiver behind a switch that
-  // waits for the fabric to drain.
+  // waits for the fabric to drain. An old one with no path at all is dropped too, because it
+  // could only be lost or misrouted.
   assign ack_first_ready = (ack_queue_count_q != '0) && (!ack_queue_q[0].wait_box ||
                            (box_active_i && (ack_queue_q[0].request.gen == gen_i)));
 
   always_comb begin
     for (int entry = 0; entry < AckQueueDepth; entry++) begin
       ack_entry_drop[entry] = (AckCountWidth'(entry) < ack_queue_count_q) &&
-          ack_queue_q[entry].wait_box && (ack_queue_q[entry].request.gen != gen_i);
+          (ack_queue_q[entry].wait_box || ack_queue_q[entry].cut) &&
+          (ack_queue_q[entry].request.gen != gen_i);
     end
   end
 
@@ -165,7 +174,7 @@ module uk_ni_tx_link
   assign ack_head = ack_queue_q[ack_index].request;
   assign ack_head_path = ack_queue_q[ack_index].path;
   assign ack_head_wait = ack_queue_q[ack_index].wait_box;
-  assign ack_ready = (AckCountWidth'(ack_index) < ack_queue_count_q) &&
+  assign ack_ready = (AckCountWidth'(ack_index) < ack_queue_count_q) && !ack_drop &&
                      (!ack_head_wait || (box_active_i && (ack_head.gen == gen_i)));
   assign ack_pop = ack_grant || ack_drop;
 

@@ -285,7 +285,7 @@ module uk_ni_tx_chk
 
   a_ack_drop_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
-                   ack_drop |-> ack_head_wait && (ack_head_gen != fault_tx_gen_i) && !ack_grant);
+                   ack_drop |-> (ack_head_gen != fault_tx_gen_i) && !ack_grant);
 
   // GIVEN-UP MEMBERS
   // A member whose mirror is not trusted gets no tree and a unicast copy with resync

@@ -1111,6 +1111,12 @@ async def secondary_waits_for_box(dut):
     await bench.wait_idle()
     await bench.wait(5)
     assert [(c, d) for _, c, d in bench.status] == [(STATUS_UNREACHABLE, 40)], bench.status
+    # With no path at all, an old acknowledgment is dropped and a current one still goes
+    count = len(bench.worms[1])
+    bench.request_ack(40, 8, gen=2)
+    bench.request_ack(40, 9, gen=3)
+    await bench.wait(20)
+    assert [(a["seq"], a["gen"], a["path"]) for a in ack_heads(bench)[count:]] == [(9, 3, 1)]
     bench.check_errors()
 
 
@@ -1387,4 +1393,97 @@ async def partition_hold(dut):
         if int(dut.tx_part_token_request_o.value) and int(dut.tx_part_idle_o.value):
             idle_with_token.append(bench.cycle)
     assert bench.token_log and not idle_with_token, idle_with_token
+    bench.check_errors()
+
+
+@cocotb.test()
+async def multicast_waits_for_box(dut):
+    random.seed(32)
+    bench = Bench(dut)
+    await bench.start()
+    everything = (1 << (NUM_PORTS // 2)) - 1
+    members = members_of(8, 0b000110)
+    member_box = 1 << (members[-1] >> 1)
+    bench.set_stages(stagem_enable=everything, stagem_active=everything & ~member_box)
+    dut.fault_tx_gen_i.value = 1
+    words = random_words(4)
+    bench.send(8, words, tuser=0b000110)
+    await bench.wait(60)
+    # no member may have to hold its answer for a box that is not switched in yet
+    assert not bench.token_log and not bench.worms[0], "tree sent while a member's box switches"
+    bench.set_stages(stagem_enable=everything)
+    await bench.wait(40)
+    assert len(bench.worms[0]) == 1
+    check_data_worm(bench.worms[0][0], 8, words, seq=0, space=1, bcast=0b000110, gen=1, path=0)
+    for member in members:
+        bench.ack(member, 0, space=1, gen=1)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 1
+
+    # A member whose own path needs the own box gets its copy once the box is in
+    own = 1 << (PORT >> 1)
+    label = (1, 0, 2, path_links(PORT, 12, False)[2])
+    copies = [q for q in members if pair_state(PORT, q, [label], everything, everything, 0) == (
+        "send", 1)]
+    assert copies
+    bench.set_labels([label])
+    bench.set_stages(stagem_enable=everything, stagem_active=everything & ~own)
+    dut.fault_tx_gen_i.value = 2
+    second = random_words(3)
+    bench.send(8, second, tuser=0b000110)
+    await bench.wait(100)
+    assert len(bench.worms[0]) == 2, "copy sent before the box is in"
+    assert not bench.status
+    bench.set_stages(stagem_enable=everything)
+    await bench.wait(60)
+    worms = bench.worms[0][2:]
+    assert len(worms) == len(copies), len(worms)
+    number = header_fields(bench.worms[0][1]["flits"][0]["data"])["seq"]
+    for worm, member in zip(worms, copies):
+        check_data_worm(worm, member, second, seq=number, space=1, gen=2, path=1)
+    bench.check_errors()
+
+
+@cocotb.test()
+async def given_up_again_after_copy(dut):
+    random.seed(33)
+    bench = Bench(dut)
+    await bench.start()
+    members = members_of(16, 0b000011)
+    label = (1, 0, 1, path_links(PORT, 18, False)[1])
+    lost = [q for q in members if not choose_path(PORT, q, [label], 0, 0)[1]]
+    bench.set_labels([label])
+    bench.send(16, random_words(2), tuser=0b000011)
+    await bench.wait(60)
+    for member in members:
+        if member not in lost:
+            bench.ack(member, 0, space=1)
+    await bench.wait(10)
+    bench.status.clear()
+
+    # The unicast copies go out, then the members are cut again before they answer
+    bench.set_labels([])
+    dut.fault_tx_gen_i.value = 1
+    bench.send(16, random_words(3), tuser=0b000011)
+    await bench.wait(120)
+    resync_copies = [h for _, h in data_heads(bench) if h["space"] == 0 and h["resync"]]
+    assert sorted(h["dest"] for h in resync_copies) == lost, resync_copies
+    bench.set_labels([label])
+    dut.fault_tx_gen_i.value = 2
+    await bench.wait(40)
+    assert sorted(d for _, c, d in bench.status if c == 5) == lost, bench.status
+    number = [h for _, h in data_heads(bench) if h["space"] == 1][-1]["seq"]
+    for member in members:
+        if member not in lost:
+            bench.ack(member, number, space=1, gen=2)
+    await bench.wait(10)
+    assert int(dut.tx_part_idle_o.value) == 1
+
+    # The copy used number 0, so the next unicast takes 1 and carries resync
+    bench.set_labels([])
+    dut.fault_tx_gen_i.value = 3
+    words = random_words(2)
+    bench.send(lost[0], words)
+    await bench.wait_idle()
+    check_data_worm(bench.worms[0][-1], lost[0], words, seq=1, gen=3, resync=1)
     bench.check_errors()
