@@ -155,6 +155,25 @@ above.
 The older entry goes first unless it is held, so the order of acknowledgments is free only
 in that case.
 
+Fault manager outputs
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+     - timing
+   * - ``tx_fault_event_o.watchdog``
+     - injection link credit watchdog expired, on either VC
+     - one-cycle pulse per expiry, in the cycle after it
+   * - ``tx_fault_event_o`` (other bits)
+     - always zero
+     -
+   * - ``tx_fault_stale_o``
+     - an acknowledgment of the previous generation is queued
+     - registered, see below
+
 Previous generation
 -------------------
 

@@ -47,7 +47,7 @@ module uk_ni_tx
     input logic [NumBoxes-1:0] fabric_tx_stagem_active_i,
     input logic [GenWidth-1:0] fault_tx_gen_i,
     output uk_link_event_t tx_fault_event_o,  // injection link watchdog
-    output logic tx_fault_stale_o,  // queued head of the previous generation
+    output logic tx_fault_stale_o,  // acknowledgment of the previous generation queued
     /* verilator lint_off UNUSEDSIGNAL */
     // Fault threshold and leak period belong to the fault manager.
     input uk_cfg_t csr_tx_cfg_i

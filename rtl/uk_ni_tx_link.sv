@@ -23,7 +23,7 @@ module uk_ni_tx_link
     input  logic                        box_active_i,     // own stage-m box enabled and switched in
     input  logic        [ GenWidth-1:0] gen_i,
     output logic                        ack_busy_o,
-    output logic                        ack_stale_o,      // queued of the previous generation
+    output logic                        ack_stale_o,      // one of the previous generation queued
 
     input  logic [TimerWidth-1:0] watchdog_limit_i,
     output logic                  watchdog_event_o,

@@ -169,6 +169,7 @@ class Bench:
         self.event_cycles = []  # cycles with any injection link event bit
         self.event_words = []
         self.stale = []  # previous-generation bit per cycle
+        self.inputs = None  # fault inputs per cycle, when a test asks for them
 
     async def start(self):
         dut = self.dut
@@ -297,6 +298,14 @@ class Bench:
             self.event_cycles.append(self.cycle)
             self.event_words.append(event)
         self.stale.append(int(dut.tx_fault_stale_o.value))
+        if self.inputs is not None:
+            labels = int(dut.fault_tx_labels_i.value)
+            decoded = [((labels >> (11 * i + 10)) & 1, (labels >> (11 * i + 9)) & 1,
+                        (labels >> (11 * i + 6)) & 7, (labels >> (11 * i)) & 0x3F)
+                       for i in range(NUM_LABELS)]
+            self.inputs[self.cycle] = (decoded, int(dut.fault_tx_stagem_enable_i.value),
+                                       int(dut.fabric_tx_stagem_active_i.value),
+                                       int(dut.fault_tx_gen_i.value))
         if int(dut.tx_tile_status_valid_o.value):
             self.status.append(
                 (self.cycle, int(dut.tx_tile_status_code_o.value), int(dut.tx_tile_status_dest_o.value))
@@ -1486,4 +1495,80 @@ async def given_up_again_after_copy(dut):
     bench.send(lost[0], words)
     await bench.wait_idle()
     check_data_worm(bench.worms[0][-1], lost[0], words, seq=1, gen=3, resync=1)
+    bench.check_errors()
+
+
+@cocotb.test()
+async def random_box_switching(dut):
+    """Random unicast traffic while labels change and stage-m boxes switch in late."""
+    random.seed(34)
+    bench = Bench(dut)
+    await bench.start()
+    bench.set_cfg(timeout=150)
+    bench.drain_probability = 0.8
+    receiver = GoBackNReceiver(bench, loss=0.1, delay=(10, 40))
+    everything = (1 << (NUM_PORTS // 2)) - 1
+    configs = [
+        ([], 0),
+        ([(1, 0, 3, path_links(PORT, 40, False)[3])], everything),
+        ([(1, 0, 2, path_links(22, PORT, False)[2])], everything),
+        ([(1, 0, 4, path_links(PORT, 63, False)[4]),
+          (1, 0, 2, path_links(9, PORT, False)[2])], everything),
+    ]
+    dests = [9, 22, 40, 41, 63]
+    for labels, enable in configs:
+        for dest in dests:
+            assert pair_state(PORT, dest, labels, enable, enable, 0)[0] == "send"
+    sent = {}
+    for _ in range(300):
+        dest = random.choice(dests)
+        words = random_words(random.randint(1, 12))
+        bench.send(dest, words)
+        sent.setdefault(dest, []).append(words)
+
+    bench.inputs = {}
+    labels, enable, active, gen = [], 0, 0, 0
+    late = {}
+    checked = 0
+    bumps = 0
+    errors = []
+    for cycle in range(30000):
+        if cycle % 250 == 125:
+            bumps += 1
+            labels, enable = random.choice(configs)
+            gen = (gen + 1) % 4
+            boxes = [b for b in range(NUM_PORTS // 2) if (enable >> b) & 1]
+            slow = random.sample(boxes, min(len(boxes), 6)) + ([PORT >> 1] if boxes else [])
+            late = {box: cycle + random.randint(5, 80) for box in slow}
+            active = enable & ~sum(1 << box for box in set(slow))
+            bench.set_labels(labels)
+            dut.fault_tx_gen_i.value = gen
+            bench.ack_due.clear()
+        for box, due in list(late.items()):
+            if cycle >= due:
+                active |= 1 << box
+                del late[box]
+        bench.set_stages(stagem_enable=enable, stagem_active=active & enable)
+        await FallingEdge(dut.clk_i)
+        receiver.poll(gen)
+        # every data head takes the path that the rules give in the cycle it was formed
+        heads = data_heads(bench)
+        for worm, head in heads[checked:]:
+            formed = bench.inputs[worm["start"] - 1]
+            state = pair_state(PORT, head["dest"], *formed[:3], 0)
+            if state != ("send", head["path"]) or head["gen"] != formed[3]:
+                errors.append(f"cycle {worm['start']}: {head} under {state}")
+        checked = len(heads)
+        done = all(len(receiver.delivered.get(d, [])) == len(sent[d]) for d in sent)
+        if done and not bench.packets and not late:
+            break
+    assert not errors, errors[:5]
+    for dest, payloads in sent.items():
+        got = receiver.delivered.get(dest, [])
+        assert got == payloads, f"destination {dest}: {len(got)} of {len(payloads)} in order"
+    assert not bench.status, bench.status
+    secondary = sum(h["path"] for _, h in data_heads(bench))
+    dut._log.info("%d worms, %d on the secondary path, %d bumps, %d cycles",
+                  len(bench.worms[0]), secondary, bumps, bench.cycle)
+    assert secondary and bumps >= 10
     bench.check_errors()
