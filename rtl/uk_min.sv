@@ -122,6 +122,7 @@ module uk_min
   logic                                 fault_csr_cube0_lost;
   logic                                 fault_csr_overflow;
   logic                                 fault_csr_label_event;
+  logic [NumPorts-1:0][1:0]             fault_csr_port_fault;
   logic [NumBoxes-1:0]                  fabric_all_stagem_active;
   logic [NumBoxes-1:0]                  fabric_all_stage0_active;
   logic                                 fabric_fault_switch_done;
@@ -271,7 +272,8 @@ module uk_min
       .fault_csr_criterion_fail_o(fault_csr_criterion_fail),
       .fault_csr_cube0_lost_o    (fault_csr_cube0_lost),
       .fault_csr_overflow_o      (fault_csr_overflow),
-      .fault_csr_label_event_o   (fault_csr_label_event)
+      .fault_csr_label_event_o   (fault_csr_label_event),
+      .fault_csr_port_fault_o    (fault_csr_port_fault)
   );
 
   // PARTITION CONTROL
