@@ -7,6 +7,15 @@ NUM_PORTS ?= 64
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# Verilator's C++ goes through ccache where it is installed. A mutant changes one module,
+# so its copy recompiles only that module's files; a second build of the box testbench in
+# another folder took 92 s instead of 290 s with 17 of 18 objects from the cache.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 
@@ -66,7 +75,7 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs 3
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 clean:
 	rm -rf build
