@@ -156,7 +156,8 @@ def region_members(base, mask, num_ports):
 def partition_command_error(config, base, mask, new_masks):
     """Expected PART_CMD error code (0 accepted) for a region and the shadow masks."""
     full = config.num_ports - 1
-    region = region_members(base, mask | 1, config.num_ports)
+    # A region mask with bit 0 clear splits every partition, so it is refused below.
+    region = region_members(base, mask, config.num_ports)
     new = [((m | 1) & full) for m in new_masks]
     for port in region:
         if not new_masks[port] & 1:
@@ -176,6 +177,36 @@ def apply_partition_command(config, base, mask, new_masks):
     result = config.copy()
     if partition_command_error(config, base, mask, new_masks):
         return result
-    for port in region_members(base, mask | 1, config.num_ports):
+    for port in region_members(base, mask, config.num_ports):
         result.free_mask[port] = (new_masks[port] | 1) & config.full
     return result
+
+
+# PARTITION COMMAND OUTCOMES
+PART_ERROR_NONE = 0
+PART_ERROR_REGION = 1
+PART_ERROR_TIMEOUT = 2
+PART_ERROR_ABORTED = 3
+
+
+def head_allowed(config, link, source, dest):
+    """A head from source to dest may appear on link label `link` only inside source's partition.
+
+    Link labels are port numbers at every level, and both paths of a pair keep the bits that
+    its partition fixes, so a head on a link outside that partition has crossed a boundary.
+    """
+    return config.same_partition(source, dest) and config.same_partition(source, link)
+
+
+def region_holds_label(config, label, base, mask):
+    """A label aborts a waiting command when a link it covers is numbered inside the region."""
+    region = region_members(base, mask, config.num_ports)
+    return any(link in region for link in label.links(config.m))
+
+
+def merged_masks(config, base, mask):
+    """Shadow masks that make the region one partition."""
+    masks = list(config.free_mask)
+    for port in region_members(base, mask, config.num_ports):
+        masks[port] = (mask | 1) & config.full
+    return masks

@@ -15,6 +15,10 @@ class Register:
     def readable(self):
         return self.access != "WO"
 
+    def reads_as(self, value):
+        """Value a read returns for register contents `value`. Write-only registers read as 0."""
+        return 0 if self.access == "WO" else value & self.mask
+
     def writable(self):
         return self.access in ("RW", "WO", "RW1C")
 
@@ -31,14 +35,14 @@ def build_register_map(num_ports=NUM_PORTS):
         Register("RETRY_LIMIT", 0x018, "RW", 0xF, 0),
         Register("FAULT_THRESHOLD", 0x01C, "RW", 0xFF, 4),
         Register("LEAK_PERIOD", 0x020, "RW", 0xFFFF, 4096),
-        Register("CFG_COMMIT", 0x024, "WO", 0x1),
-        Register("PART_CMD", 0x030, "WO", 0x80003F3F),
+        Register("CFG_COMMIT", 0x024, "WO", 0x1, 0),
+        Register("PART_CMD", 0x030, "WO", 0x80003F3F, 0),
         Register("PART_STATUS", 0x034, "RO", 0x307, 0),
         Register("PART_TIMEOUT", 0x038, "RW", 0xFFFF, 0),
-        Register("FAULT_COMMIT", 0x040, "WO", 0x1),
+        Register("FAULT_COMMIT", 0x040, "WO", 0x1, 0),
         Register("STAGEM_FORCE", 0x044, "RW", 0x1, 0),
-        Register("STAGEM_BOX_FAULT", 0x048, "RW", boxes),
-        Register("STAGE0_BOX_FAULT", 0x04C, "RW", boxes),
+        Register("STAGEM_BOX_FAULT", 0x048, "RW", boxes, 0),
+        Register("STAGE0_BOX_FAULT", 0x04C, "RW", boxes, 0),
         Register("STAGEM_ENABLE", 0x050, "RO", boxes, 0),
         Register("STAGE0_BYPASS", 0x054, "RO", boxes, 0),
         Register("STAGEM_ACTIVE", 0x058, "RO", boxes, 0),
@@ -46,11 +50,11 @@ def build_register_map(num_ports=NUM_PORTS):
         Register("CRITERION_FAIL", 0x060, "RO", (1 << 28) - 1, 0),
         Register("FAULT_STATUS", 0x064, "RO", 0x3, 0),
         Register("IRQ_STATUS", 0x070, "RW1C", 0x3F, 0),
-        Register("IRQ_ENABLE", 0x074, "RW", 0x3F),
+        Register("IRQ_ENABLE", 0x074, "RW", 0x3F, 0),
         Register("FIREWALL_EVENT", 0x078, "RC", 0x8007_1F1F, 0),
     ]
     for index in range(NUM_LABELS):
-        table.append(Register(f"SW_LABEL{index}", 0x080 + 4 * index, "RW", 0xC000_073F))
+        table.append(Register(f"SW_LABEL{index}", 0x080 + 4 * index, "RW", 0xC000_073F, 0))
         table.append(Register(f"LABEL{index}", 0x0A0 + 4 * index, "RO", 0xC000_073F, 0))
     for port in range(num_ports):
         table.append(Register(f"PART_MASK{port}", 0x100 + 4 * port, "RW", 0x3F, 0x3F))
@@ -78,3 +82,45 @@ def firewall_event(stage, box, port_input, count):
 
 def part_command(base, mask):
     return 1 << 31 | (mask & 0x3F) << 8 | (base & 0x3F)
+
+
+# ACCESS RULES
+IRQ_FIREWALL = 1 << 0
+IRQ_LABEL = 1 << 1
+IRQ_OVERFLOW = 1 << 2
+IRQ_PART_DONE = 1 << 3
+IRQ_PART_ERROR = 1 << 4
+IRQ_STATUS_EVENT = 1 << 5
+
+BUSY_REFUSED = ("PART_CMD",)
+
+
+def access_refused(address, write, privileged=True, busy=False, num_ports=NUM_PORTS):
+    """True when the slave must answer PSLVERR and change nothing."""
+    register = {r.address: r for r in build_register_map(num_ports)}.get(address)
+    if register is None:
+        return True
+    if not write:
+        return False
+    if not register.writable() or not privileged:
+        return True
+    return busy and (register.name in BUSY_REFUSED or register.name.startswith("PART_MASK") and
+                     not register.name.startswith("PART_MASK_ACTIVE"))
+
+
+def strobe_bits(strobe):
+    return sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+
+
+def written_value(register, old, data, strobe=0xF):
+    """Contents of a read-write register after a write with byte strobes."""
+    lanes = strobe_bits(strobe)
+    value = (old & ~lanes | data & lanes) & register.mask
+    if register.name.startswith("PART_MASK"):
+        value |= 1
+    return value
+
+
+def part_mask_value(data):
+    """PART_MASK bit 0 always reads 1."""
+    return (data | 1) & 0x3F
