@@ -2,9 +2,9 @@ import random
 
 import cocotb
 
-from partitions import EgressRecorder, LinkMonitor, command_result, inject_exchange_head, issue_command
-from partitions import wait_command
-from tb import TEST_TIMEOUT_US, scale, setup
+from partitions import EgressRecorder, LinkMonitor, command_result, commit_labels, inject_exchange_head
+from partitions import issue_command, wait_command
+from tb import TEST_TIMEOUT_US, TestFailure, scale, setup
 from uk_model import Label
 
 # Partition P (0 to 15) is watched. Q (16 to 31) and R (32 to 63) are its neighbours.
@@ -22,12 +22,12 @@ START = 40  # cycles after the partition setup at which the watched traffic star
 
 
 def watched_schedule(seed, length):
-    """Fixed traffic of P: (cycle offset, source, dest, payload, broadcast mask)."""
+    """Fixed traffic of P over about 500 cycles: (cycle offset, source, dest, payload, mask)."""
     rng = random.Random(seed)
     schedule = []
     serial = 0
     for source in WATCHED:
-        cycle = rng.randrange(8)
+        cycle = rng.randrange(16)
         for _ in range(length):
             beats = rng.randint(1, 16)
             dest = rng.choice(WATCHED)
@@ -35,7 +35,7 @@ def watched_schedule(seed, length):
             serial += 1
             payload = [serial << 8 | source] + [rng.getrandbits(32) for _ in range(beats - 1)]
             schedule.append((cycle, source, dest, payload, tuser))
-            cycle += beats + rng.randrange(2, 30)
+            cycle += beats + rng.randrange(4, 64)
     return sorted(schedule, key=lambda entry: (entry[0], entry[1]))
 
 
@@ -89,13 +89,19 @@ async def watched_run(tb, scheduler, recorder, busy):
         await tb.cycles(1)
     scheduler.start(origin)
     recorder.start(origin)
-    if busy:
-        await neighbours_busy(tb)
-    while not scheduler.done():
-        await tb.cycles(10)
-    await tb.drain(limit=20000)
+    failure = None
+    try:
+        if busy:
+            await neighbours_busy(tb)
+        while not scheduler.done():
+            await tb.cycles(10)
+        await tb.drain(limit=8000)
+    except TestFailure as error:
+        # The neighbours' failure is reported after the isolation figure.
+        failure = error
     recorder.enabled = False
     scheduler.origin = None
+    return failure
 
 
 async def neighbours_busy(tb):
@@ -109,7 +115,7 @@ async def neighbours_busy(tb):
         await inject_exchange_head(tb, source, dest)
 
     # A fault in R, then a split and a merge of R
-    await tb.commit_faults(labels=[R_LABEL], settle=20)
+    await commit_labels(tb, [R_LABEL])
     await issue_command(tb, R_SPLIT, base=32, region=0x1F)
     status = await wait_command(tb, 5000)
     done, error, code = command_result(status)
@@ -130,18 +136,17 @@ async def neighbours_busy(tb):
 async def test_cycle_identical_delivery(dut):
     tb = await setup(dut, seed=901)
     tb.monitor = LinkMonitor(tb)
-    schedule = watched_schedule(seed=902, length=max(3, round(6 * scale())))
+    schedule = watched_schedule(seed=902, length=max(4, round(10 * scale())))
     scheduler = Scheduler(tb, schedule)
     recorder = EgressRecorder(tb, WATCHED)
 
-    await watched_run(tb, scheduler, recorder, busy=False)
+    failure = await watched_run(tb, scheduler, recorder, busy=False)
+    if failure:
+        raise failure
     alone_beats, alone_accepted = list(recorder.beats), list(recorder.accepted)
     alone_delivered = tb.board.good_copies
-    await watched_run(tb, scheduler, recorder, busy=True)
+    failure = await watched_run(tb, scheduler, recorder, busy=True)
     busy_beats, busy_accepted = list(recorder.beats), list(recorder.accepted)
-
-    firewall = await tb.read("FIREWALL_EVENT")
-    assert firewall >> 31 & 1 and firewall & 0xF == len(INJECTORS) - 1, f"FIREWALL_EVENT {firewall:#x}"
     assert alone_beats, "the watched partition delivered nothing"
     differ = sum(1 for first, second in zip(alone_beats, busy_beats) if first != second)
     differ += abs(len(alone_beats) - len(busy_beats))
@@ -154,6 +159,14 @@ async def test_cycle_identical_delivery(dut):
     )
     assert differ == 0, f"{differ} egress beats of the watched partition moved (first at {first_difference(alone_beats, busy_beats)})"
     assert alone_accepted == busy_accepted, "ingress acceptance of the watched partition moved"
+    if failure:
+        raise failure
+
+    firewall = await tb.read("FIREWALL_EVENT")
+    assert firewall >> 31 & 1 and firewall & 0xF == len(INJECTORS) - 1, f"FIREWALL_EVENT {firewall:#x}"
+    for name in ("STAGEM_ENABLE", "STAGEM_ACTIVE"):
+        value = await tb.read(name)
+        assert value == tb.config.stagem_enable_mask() == 0xFFFF0000, f"{name} {value:#x}"
     tb.check()
 
 

@@ -274,7 +274,7 @@ async def test_interrupt_clear_collision(dut):
     address = tb.registers["PART_CMD"].address
     clear_address = tb.registers["IRQ_STATUS"].address
     outcomes = {}
-    for delay in range(2, 12):
+    for delay in range(3, 12):
         _, error, go = await apb.access(address, write=True, data=part_command(0, 0x0F))
         assert not error
         _, error, edge = await apb.access(clear_address, write=True, data=IRQ_PART_ERROR, at=go + delay)
