@@ -174,7 +174,7 @@ async def test_shadow_and_active(dut):
     labels = [Label(stage=2, link=37), None, Label(stage=0, link=3), Label(stage=7, link=3)]
     for index, label in enumerate(labels):
         await tb.write(f"SW_LABEL{index}", label.to_register() if label else 0)
-    await tb.write("STAGE0_BOX_FAULT", 1 << 20)
+    await tb.write("STAGE0_BOX_FAULT", 1 << 28)
     await tb.write("STAGEM_BOX_FAULT", 1 << 3)
     for index, label in enumerate(labels):
         assert await tb.read(f"SW_LABEL{index}") == (label.to_register() if label else 0)
@@ -182,18 +182,18 @@ async def test_shadow_and_active(dut):
     assert await tb.read("STAGE0_BYPASS") == 0 and await tb.read("STAGEM_ENABLE") == 0
     await tb.write("FAULT_COMMIT", 1)
     tb.config.labels = labels + [None] * 4
-    tb.config.stage0_box_fault = 1 << 20
+    tb.config.stage0_box_fault = 1 << 28
     tb.config.stagem_box_fault = 1 << 3
     await tb.cycles(20)
     for index, label in enumerate(labels):
         held = label is not None and 1 <= label.stage <= 6
         expected = label.to_register() if held else 0
         assert await tb.read(f"LABEL{index}") == expected, f"LABEL{index}"
-    assert await tb.read("STAGE0_BYPASS") == 1 << 20
+    assert await tb.read("STAGE0_BYPASS") == 1 << 28
     assert tb.config.stagem_enable_mask() == 0xFFFF0000
     assert await tb.read("STAGEM_ENABLE") == tb.config.stagem_enable_mask()
     assert await tb.read("STAGEM_ACTIVE") == tb.config.stagem_enable_mask()
-    assert await tb.read("STAGE0_ACTIVE") == 0xFFFFFFFF & ~(1 << 20)
+    assert await tb.read("STAGE0_ACTIVE") == 0xFFFFFFFF & ~(1 << 28)
 
     await tb.write("STAGEM_FORCE", 1)
     assert await tb.read("STAGEM_FORCE") == 1
