@@ -103,15 +103,16 @@ async def test_register_access_rules(dut):
     await tb.write("WATCHDOG_LIMIT", 0x78, prot=ALL_PROT)
     assert await tb.read("WATCHDOG_LIMIT") == 0x78
 
-    # Shadow masks and commands are refused while a command is busy.
-    await tb.write("PART_MASK3", 0x1F)
+    # Shadow masks and commands are refused while a command is busy. The command keeps
+    # every mask as it is, so it is legal and runs its whole sequence.
     await tb.write("PART_CMD", part_command(0, 0x3F))
     assert access_refused(tb.registers["PART_MASK3"].address, write=True, busy=True)
     await tb.write("PART_MASK3", 0x07, error=True)
     status = await tb.read("PART_STATUS")
     while status & 1:
         status = await tb.read("PART_STATUS")
-    assert await tb.read("PART_MASK3") == 0x1F, "a refused write during busy changed PART_MASK"
+    assert command_result(status) == (True, False, 0), f"PART_STATUS {status:#x}"
+    assert await tb.read("PART_MASK3") == 0x3F, "a refused write during busy changed PART_MASK"
     await tb.drain(limit=100)
 
 
@@ -266,31 +267,30 @@ async def test_interrupt_status_and_enable(dut):
 async def test_interrupt_clear_collision(dut):
     """A write-one-to-clear in the cycle of a new event of the same bit leaves the bit set."""
     tb = await setup(dut, seed=606)
-    await tb.set_partitions(SPLIT)
-    await tb.write("PART_MASK0", 0x0F)
-    await tb.write("IRQ_ENABLE", IRQ_PART_ERROR)
+    await tb.write("IRQ_ENABLE", IRQ_PART_DONE)
     apb = ApbPort(tb)
     watch = IrqWatch(tb)
     address = tb.registers["PART_CMD"].address
     clear_address = tb.registers["IRQ_STATUS"].address
     outcomes = {}
-    for delay in range(3, 12):
-        _, error, go = await apb.access(address, write=True, data=part_command(0, 0x0F))
+    # A command that keeps every mask is legal on an idle network, so its done comes at a
+    # fixed edge after the go; the clears sweep across it.
+    for delay in range(3, 21):
+        _, error, go = await apb.access(address, write=True, data=part_command(0, 0x3F))
         assert not error
-        _, error, edge = await apb.access(clear_address, write=True, data=IRQ_PART_ERROR, at=go + delay)
+        _, error, edge = await apb.access(clear_address, write=True, data=IRQ_PART_DONE, at=go + delay)
         assert not error and edge == go + delay
-        await tb.cycles(12)
-        left = await tb.read("IRQ_STATUS") & IRQ_PART_ERROR
+        await tb.cycles(24)
+        left = await tb.read("IRQ_STATUS") & IRQ_PART_DONE
         status = await tb.read("PART_STATUS")
-        assert command_result(status)[1], f"PART_STATUS {status:#x}: the refused command shows no error"
+        assert command_result(status) == (True, False, 0), f"PART_STATUS {status:#x}"
         if not left:
             # A clear that won must follow an event that software could see.
-            assert watch.seen_since(go), f"clear {delay} cycles after the go lost the error event"
+            assert watch.seen_since(go), f"clear {delay} cycles after the go lost the done event"
         outcomes[delay] = bool(left)
-        await tb.write("IRQ_STATUS", IRQ_PART_ERROR)
-        watch.high.clear()
+        await tb.write("IRQ_STATUS", IRQ_PART_DONE)
         await tb.cycles(2)
-    tb.log.info(f"bit left set by clear delay: {outcomes}")
+    tb.log.info(f"done bit left set, by clear delay after the go: {outcomes}")
     assert any(outcomes.values()) and not all(outcomes.values()), "the clears never met the event"
     await tb.drain(limit=100)
 
