@@ -204,6 +204,12 @@ class ApbPort:
 
 
 
+async def write_refused(tb, name, value):
+    """Write once and tell whether the slave answered PSLVERR."""
+    _, error, _ = await ApbPort(tb).access(tb.registers[name].address, write=True, data=value)
+    return bool(error)
+
+
 # FIREWALL INJECTION
 async def inject_heads(tb, worms, hold=24):
     """Drive one-payload worms (source, dest, start cycle) on the stage-m output links of idle sources.
@@ -263,4 +269,5 @@ __all__ = [
     "issue_command",
     "read_active_masks",
     "wait_command",
+    "write_refused",
 ]

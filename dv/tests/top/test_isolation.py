@@ -45,10 +45,11 @@ def neighbour_traffic(tb, rng, per_port):
         if source in INJECTORS:
             continue
         half = range(32, 48) if source < 48 else range(48, 64)
-        inside = NEIGHBOUR_Q if source < 32 else half
+        # An injector's own link is forced, so it neither sends nor answers anything.
+        inside = [port for port in (NEIGHBOUR_Q if source < 32 else half) if port not in INJECTORS]
         for index in range(per_port):
             dest = inside[0] if index % 2 else rng.choice(inside)
-            tuser = 0x1 if source < 32 and index == 1 else 0
+            tuser = 0x1 if source < 32 and index == 1 and dest ^ 1 not in INJECTORS else 0
             tb.send(source, dest, [rng.getrandbits(32) for _ in range(16)], tuser)
 
 

@@ -1,6 +1,7 @@
 import cocotb
 
 from partitions import LinkMonitor, command_result, commit_labels, issue_command, read_active_masks, wait_command
+from partitions import write_refused
 from tb import TEST_TIMEOUT_US, scale, setup
 from uk_model import SECONDARY, Label, apply_partition_command, partition_command_error, region_members
 from uk_model import select_path, unreachable_pairs
@@ -205,8 +206,8 @@ async def test_command_timeout(dut):
     # Busy refuses shadow and command writes.
     status = await tb.read("PART_STATUS")
     assert status & 1, f"PART_STATUS {status:#x} right after the go, busy expected"
-    await tb.write("PART_MASK40", 0x03, error=True)
-    await tb.write("PART_CMD", part_command(0, 0x1F), error=True)
+    assert await write_refused(tb, "PART_MASK40", 0x03), "PART_MASK written while a command is busy"
+    assert await write_refused(tb, "PART_CMD", part_command(0, 0x1F)), "PART_CMD taken while a command is busy"
     assert await tb.read("PART_MASK40") == HALVES[40]
     status = await wait_command(tb, 4 * timeout)
     assert command_result(status) == (False, True, PART_ERROR_TIMEOUT), f"PART_STATUS {status:#x}"

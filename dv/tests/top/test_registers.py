@@ -1,7 +1,7 @@
 import cocotb
 from cocotbext.apb import ApbProt
 
-from partitions import ApbPort, command_result, inject_heads
+from partitions import ApbPort, command_result, inject_heads, write_refused
 from tb import PRIVILEGED, TEST_TIMEOUT_US, setup, unsigned
 from uk_model import Label
 from uk_model.registers import (
@@ -107,7 +107,7 @@ async def test_register_access_rules(dut):
     # every mask as it is, so it is legal and runs its whole sequence.
     await tb.write("PART_CMD", part_command(0, 0x3F))
     assert access_refused(tb.registers["PART_MASK3"].address, write=True, busy=True)
-    await tb.write("PART_MASK3", 0x07, error=True)
+    assert await write_refused(tb, "PART_MASK3", 0x07), "PART_MASK written while a command is busy"
     status = await tb.read("PART_STATUS")
     while status & 1:
         status = await tb.read("PART_STATUS")
