@@ -117,6 +117,13 @@ async def neighbours_busy(tb):
 
     # A fault in R, then a split and a merge of R
     await commit_labels(tb, [R_LABEL])
+    # A label update still in progress aborts a command on its region, so the split waits
+    # for the label to be published.
+    start = tb.cycle
+    while await tb.read("LABEL0") != R_LABEL.to_register():
+        if tb.cycle - start > 3000:
+            tb.board.error("label of R not published after 3000 cycles")
+            break
     await issue_command(tb, R_SPLIT, base=32, region=0x1F)
     status = await wait_command(tb, 5000)
     done, error, code = command_result(status)

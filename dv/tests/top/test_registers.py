@@ -354,3 +354,22 @@ async def test_firewall_event_record(dut):
     counted += (value >> 31 & 1) + (value & 0xF)
     assert counted == len(worms), f"records hold {counted} of {len(worms)} firewall reports"
     await tb.drain(limit=100)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_status_interrupt(dut):
+    tb = await setup(dut, seed=603)
+    await tb.set_partitions([0x1F] * 64)
+    await tb.write("IRQ_STATUS", 0x3F)
+    await tb.write("IRQ_ENABLE", 1 << 5)
+    assert unsigned(dut.irq_o) == 0
+    tb.random_packet(2, 50)
+    await tb.drain(limit=2000)
+    assert (await tb.read("IRQ_STATUS")) >> 5 & 1
+    assert unsigned(dut.irq_o) == 1
+    await tb.write("IRQ_STATUS", 1 << 5)
+    assert not (await tb.read("IRQ_STATUS")) >> 5 & 1
+    await tb.cycles(2)
+    assert unsigned(dut.irq_o) == 0
+    assert await tb.read("STATUS_COUNT2") == 1
+    assert await tb.read("STATUS_COUNT2") == 0
