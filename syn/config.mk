@@ -1,0 +1,46 @@
+# OpenROAD flow configuration for IHP SG13G2, full block or one unit.
+SYN_DIR     := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR    := $(abspath $(SYN_DIR)/..)
+SRAM_DIR     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+# DESIGN
+# UNIT selects the top (uk_min for the block). STAGE is the uk_box parameter and
+# BLACKBOXES the modules left out of a unit run.
+UNIT       ?= uk_min
+NUM_PORTS  ?= 64
+STAGE      ?=
+BLACKBOXES ?=
+
+export PLATFORM         = ihp-sg13g2
+export DESIGN_NAME      = $(UNIT)
+export DESIGN_NICKNAME  = $(UNIT)$(if $(STAGE),_stage$(STAGE))_n$(NUM_PORTS)
+export VERILOG_FILES    = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(\#\|$$\)' $(REPO_DIR)/rtl/uk_min.f))
+export VERILOG_DEFINES  = -D UK_SRAM_MACRO
+export VERILOG_TOP_PARAMS = NumPorts $(NUM_PORTS) $(if $(STAGE),Stage $(STAGE))
+export SDC_FILE         = $(SYN_DIR)/uk_min.sdc
+export SYNTH_BLACKBOXES = $(BLACKBOXES)
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_ARGS         = -noabc
+export OPENROAD_HIERARCHICAL = 1
+
+# RETRANSMISSION BUFFER MACROS
+SRAM_MACROS = RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_2P_64x22_c2
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_LIBS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS  = $(ADDITIONAL_LIBS)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# CORNERS
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export TNS_END_PERCENT  = 100

@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# Usage: syn/synth.sh [VARIABLE=value ...], for example UNIT=uk_box STAGE=3.
+set -euo pipefail
+
+repo_dir=$(cd "$(dirname "$0")/.." && pwd)
+threads=${SYNTH_THREADS:-3}
+memory_limit_gb=${SYNTH_MEMORY_GB:-12}
+
+unit=uk_min
+stage=
+for setting in "$@"; do
+  case $setting in
+    UNIT=*) unit=${setting#UNIT=} ;;
+    STAGE=*) stage=${setting#STAGE=} ;;
+  esac
+done
+
+work_dir=$repo_dir/build/syn/$unit${stage:+_stage$stage}
+mkdir -p "$work_dir"
+cd "$work_dir"
+
+# Yosys's abc hangs on a long TMPDIR with a dumb terminal.
+export TMPDIR=/tmp
+
+# Every tool of the run shares one address-space limit, so a run that would
+# need more than the limit stops with an allocation error instead.
+ulimit -v $((memory_limit_gb * 1024 * 1024))
+
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk"
+  WORK_HOME="$work_dir" NUM_CORES="$threads" "$@")
+
+"${flow[@]}" synth
+"${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=1_3_timing
