@@ -29,5 +29,9 @@ ulimit -v $((memory_limit_gb * 1024 * 1024))
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk"
   WORK_HOME="$work_dir" NUM_CORES="$threads" "$@")
 
-"${flow[@]}" synth
-"${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=1_3_timing
+# Wall time and peak memory of each step, for the summary
+timed=(/usr/bin/time --append -o "$work_dir/run_time.txt" -f '%e %M')
+rm -f "$work_dir/run_time.txt"
+
+"${timed[@]}" "${flow[@]}" synth
+"${timed[@]}" "${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=1_3_timing

@@ -37,6 +37,30 @@ foreach corner $::env(CORNERS) {
     puts $summary [format "%s_%s_tns_ns %.1f" $corner $check $tns]
   }
 }
+
+# The macros' input hold times are met by hold buffers after clock tree
+# synthesis, so hold at flip-flops and outputs is also given on its own.
+set cell_endpoints [all_outputs]
+foreach register [all_registers -cells] {
+  if { ![string match RM_IHPSG13_* [get_property $register ref_name]] } {
+    lappend cell_endpoints {*}[get_pins -of_objects $register -filter "direction == input"]
+  }
+}
+foreach corner $::env(CORNERS) {
+  set paths [find_timing_paths -corner $corner -path_delay min -to $cell_endpoints \
+    -group_path_count 1]
+  set slack [get_property [lindex $paths 0] slack]
+  puts $summary [format "%s_hold_wns_cells_ns %.3f" $corner $slack]
+}
+
+# Port paths at the slow corner, to add up paths that cross between units
+set groups [list in_to_reg [list -from [all_inputs -no_clocks]] reg_to_out [list -to [all_outputs]]]
+foreach {name selection} $groups {
+  set paths [find_timing_paths -corner slow -path_delay max {*}$selection -group_path_count 1]
+  if { [llength $paths] > 0 } {
+    puts $summary [format "slow_setup_%s_ns %.3f" $name [get_property [lindex $paths 0] slack]]
+  }
+}
 close $summary
 
 # FAILING PATHS
