@@ -10,6 +10,7 @@ UNIT       ?= uk_min
 NUM_PORTS  ?= 64
 STAGE      ?=
 BLACKBOXES ?=
+NETLISTS   ?=
 
 export PLATFORM         = ihp-sg13g2
 export DESIGN_NAME      = $(UNIT)
@@ -19,6 +20,8 @@ export VERILOG_DEFINES  = -D UK_SRAM_MACRO
 export VERILOG_TOP_PARAMS = NumPorts $(NUM_PORTS) $(if $(STAGE),Stage $(STAGE))
 export SDC_FILE         = $(SYN_DIR)/uk_min.sdc
 export SYNTH_BLACKBOXES = $(BLACKBOXES)
+export SYNTH_NETLIST_FILES = $(NETLISTS)
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackboxes.tcl
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

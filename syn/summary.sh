@@ -4,7 +4,7 @@ set -euo pipefail
 
 repo_dir=$(cd "$(dirname "$0")/.." && pwd)
 
-printf '%-22s %8s %10s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8s %9s\n' design cells area_um2 macros \
+printf '%-24s %8s %10s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8s %9s\n' design cells area_um2 macros \
   slow_su slow_ho fast_su fast_ho slow_hoc fast_hoc in_reg reg_out minutes peak_gb
 
 for summary in "$repo_dir"/build/syn/*/reports/ihp-sg13g2/*/base/synth_summary.txt; do
@@ -19,7 +19,8 @@ for summary in "$repo_dir"/build/syn/*/reports/ihp-sg13g2/*/base/synth_summary.t
       END { printf "%d %d\n", total, peak }' "$run_time")
   fi
 
-  printf '%-22s %8s %10s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8.1f %9.2f\n' "$(value design)" \
+  work_dir=${summary%%/reports/*}
+  printf '%-24s %8s %10s %6s %8s %8s %8s %8s %8s %8s %8s %8s %8.1f %9.2f\n' "${work_dir##*/}" \
     "$(value cells)" "$(value area_um2)" "$(value macros)" \
     "$(value slow_setup_wns_ns)" "$(value slow_hold_wns_ns)" \
     "$(value fast_setup_wns_ns)" "$(value fast_hold_wns_ns)" \

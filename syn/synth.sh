@@ -8,14 +8,18 @@ memory_limit_gb=${SYNTH_MEMORY_GB:-12}
 
 unit=uk_min
 stage=
+variant=
+blackboxes=
 for setting in "$@"; do
   case $setting in
     UNIT=*) unit=${setting#UNIT=} ;;
     STAGE=*) stage=${setting#STAGE=} ;;
+    NETLISTS=*) variant=_netlists ;;
+    BLACKBOXES=*) blackboxes=${setting#BLACKBOXES=} ;;
   esac
 done
 
-work_dir=$repo_dir/build/syn/$unit${stage:+_stage$stage}
+work_dir=$repo_dir/build/syn/$unit${stage:+_stage$stage}$variant
 mkdir -p "$work_dir"
 cd "$work_dir"
 
@@ -32,6 +36,13 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk"
 # Wall time and peak memory of each step, for the summary
 timed=(/usr/bin/time --append -o "$work_dir/run_time.txt" -f '%e %M')
 rm -f "$work_dir/run_time.txt"
+
+# OpenROAD cannot load a black box, so such a run stops at the Yosys netlist.
+if [[ -n $blackboxes ]]; then
+  results_dir=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
+  "${timed[@]}" "${flow[@]}" "$results_dir/1_2_yosys.v"
+  exit 0
+fi
 
 "${timed[@]}" "${flow[@]}" synth
 "${timed[@]}" "${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=1_3_timing

@@ -3,6 +3,7 @@
 set -uo pipefail
 
 syn_dir=$(cd "$(dirname "$0")" && pwd)
+repo_dir=$(dirname "$syn_dir")
 status=0
 
 run_unit() {
@@ -21,5 +22,22 @@ done
 
 # FABRIC WITHOUT ITS BOXES
 run_unit UNIT=uk_fabric BLACKBOXES=uk_box
+
+# FABRIC WITH ITS BOXES
+# OpenROAD cannot time a black box, so the fabric is timed again with the box
+# netlists filled in. Every stage's box modules get the stage in their names.
+netlist_dir=$repo_dir/build/syn/netlists
+netlist() { echo "$repo_dir/build/syn/$1/results/ihp-sg13g2/$1_n64/base/1_2_yosys.v"; }
+mkdir -p "$netlist_dir"
+
+sed -E 's/^  uk_box \\g_stage\[([0-9])\]/  uk_box_stage\1 \\g_stage[\1]/' \
+  "$(netlist uk_fabric)" > "$netlist_dir/uk_fabric.v"
+fabric_netlists=$netlist_dir/uk_fabric.v
+for stage in 0 1 2 3 4 5 6; do
+  sed "s/\buk_box\b/uk_box_stage$stage/g" "$(netlist uk_box_stage$stage)" \
+    > "$netlist_dir/uk_box_stage$stage.v"
+  fabric_netlists+=" $netlist_dir/uk_box_stage$stage.v"
+done
+run_unit UNIT=uk_fabric NETLISTS="$fabric_netlists"
 
 exit $status
