@@ -67,9 +67,9 @@ kept hierarchy writes one module per instance, so the block became 4,960 modules
 297 MB netlist. Reading and canonicalizing it took 29 minutes at 2.5 GB peak. The
 synthesis step then ran for 51 minutes at 1.7 GB and had reached the FSM passes of its
 first coarse run, with three synthesis runs and the mapping still ahead, when it was
-stopped. Memory was not the limit, run time was. From the unit times below, the
-block would need several hours in one Yosys process, so ``make synth`` synthesizes it
-unit by unit.
+stopped. Memory was not the limit, run time was. Scaled from the Yosys times of the units by
+their instance counts, the block would need over ten hours in one Yosys process, so
+``make synth`` synthesizes it unit by unit.
 
 Results by unit
 ===============
@@ -165,6 +165,17 @@ Results by unit
      - -0.09
      - 0.9
      - 0.17
+   * - ``uk_fabric`` with the 224 boxes above
+     - 1
+     - 922,400
+     - 17,591,537
+     - 0
+     - 2.45
+     - 0.07
+     - 6.75
+     - -0.09
+     - 17.6
+     - 5.13
    * - ``uk_ni_tx``
      - 64
      - 18,314
@@ -231,8 +242,8 @@ end at an output.
 
 The fabric without its boxes (``UNIT=uk_fabric BLACKBOXES=uk_box``) maps to 48,416
 cells and 606,535 um2 in Yosys. OpenROAD cannot load a black box, so this run stops at
-the Yosys netlist and the fabric is timed a second time with the seven box netlists
-filled in (FABRIC_NETLISTS).
+the Yosys netlist. The fabric is then timed with the seven box netlists filled in, the
+box modules renamed by stage. That row covers every box-to-box link.
 
 Multiplied by the instance counts, the units add up to about 2.44 million cells, 128
 macros and 49.8 mm2 before placement. The boxes take 17.0 mm2, the tx interfaces 24.5
@@ -251,6 +262,10 @@ Setup is met at both corners in every unit but ``uk_csr``.
   passes at the fast corner with 5.3 ns to spare. The count is a status value, so a
   register after the group sums costs nothing visible. A plain 7-bit population count
   saturated once at 16 gives the same value with a much shorter path.
+* The fabric with its boxes keeps 2.45 ns at the slow corner, against 4.06 ns for a box
+  alone. The worst path starts at ``csr_fabric_watchdog_limit_i``, whose unbuffered net
+  reaches every box and takes 4.0 ns to switch. Buffering in placement shortens this, but
+  the net spans the fabric, so it stays the path to watch.
 * ``uk_ni_tx`` has 2.5 ns of slack, and its worst path starts at a port. From
   ``fault_tx_stage0_bypass_i`` it runs through the multicast member logic, the send
   decision and the link credit logic back to ``u_mcast/copy_q``, 7.5 ns of logic. In the
@@ -271,8 +286,8 @@ Setup is met at both corners in every unit but ``uk_csr``.
 
 A path between two units uses the output logic of one and the input logic of the other.
 Every unit run gives each side 2.5 ns outside the unit, so a failure can hide at a unit
-boundary only where both sides are deep. The fabric is the one place where this was
-checked on a joined netlist.
+boundary only where both sides are deep. The fabric and its boxes are the one place
+where this was checked on a joined netlist.
 
 Not done
 ========
