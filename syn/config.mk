@@ -1,11 +1,11 @@
-# OpenROAD flow configuration for IHP SG13G2, full block or one unit.
 SYN_DIR     := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR    := $(abspath $(SYN_DIR)/..)
 SRAM_DIR     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 # DESIGN
-# UNIT selects the top (uk_min for the block). STAGE is the uk_box parameter and
-# BLACKBOXES the modules left out of a unit run.
+# UNIT selects the top (uk_min for the block) and STAGE the uk_box parameter.
+# BLACKBOXES lists the modules left out of a unit run. NETLISTS replaces synthesis by
+# gate netlists, so that a unit can be timed with its black boxes filled in.
 UNIT       ?= uk_min
 NUM_PORTS  ?= 64
 STAGE      ?=
