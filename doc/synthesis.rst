@@ -66,10 +66,10 @@ The block was first run whole (``syn/synth.sh UNIT=uk_min``). The slang front en
 kept hierarchy writes one module per instance, so the block became 4,960 modules and a
 297 MB netlist. Reading and canonicalizing it took 29 minutes at 2.5 GB peak. The
 synthesis step then ran for 51 minutes at 1.7 GB and had reached the FSM passes of its
-first coarse run, with two more synthesis runs and the mapping still ahead, when it was
-stopped. Memory was not the limit, run time was. Scaled from the Yosys times of the units by
-their instance counts, the block would need over ten hours in one Yosys process, so
-``make synth`` synthesizes it unit by unit.
+first coarse run, with two more synthesis runs and the mapping still ahead, when it
+was stopped. Memory was not the limit, run time was. Scaled from the Yosys times of the
+units by their instance counts, the block would need over ten hours in one Yosys
+process, so ``make synth`` synthesizes it unit by unit.
 
 Results by unit
 ===============
@@ -259,9 +259,10 @@ Setup is met at both corners in every unit but ``uk_csr``.
   to ``u_firewall/level_count_q``. Each stage's 64 firewall bits are summed in groups of
   eight and the eight group sums are then added through a chain of saturating adders,
   each a compare and a multiplexer. The path is about 70 cells and 10.9 ns deep. It
-  passes at the fast corner with 5.3 ns to spare. The count is a status value, so a
-  register after the group sums costs nothing visible. A plain 7-bit population count
-  saturated once at 16 gives the same value with a much shorter path.
+  passes at the fast corner with 5.3 ns to spare. A plain 7-bit population count per
+  stage, saturated once at 16, gives the same value with a much shorter path. A
+  register after the group sums would also do, if one more cycle before the count is
+  seen is acceptable.
 * The fabric with its boxes keeps 2.45 ns at the slow corner, against 4.06 ns for a box
   alone. The worst path starts at ``csr_fabric_watchdog_limit_i``, whose unbuffered net
   reaches every box and takes 4.0 ns to switch. Buffering in placement shortens this, but
@@ -275,14 +276,13 @@ Setup is met at both corners in every unit but ``uk_csr``.
   interface would remove the risk.
 * Hold fails in two places, and neither needs an RTL change. Outputs driven straight
   from a flip-flop miss the 0.2 ns hold time at the receiver by 0.09 ns at the fast
-  corner. The data and address pins of the SRAM macros miss their hold time by 0.24 ns at the
-  fast corner (0.35 ns hold time) and by 0.66 ns at the slow corner, behind flip-flops
-  with no logic in between.
-  Both are repaired by hold buffers after clock tree synthesis (``HOLD_SLACK_MARGIN`` is
-  0.2 ns).
+  corner. The data and address pins of the SRAM macros miss their hold time by 0.24 ns
+  at the fast corner (0.35 ns hold time) and by 0.66 ns at the slow corner, behind
+  flip-flops with no logic in between. Both are for the hold buffers that the flow
+  inserts after clock tree synthesis (``HOLD_SLACK_MARGIN`` is 0.2 ns).
 * The reset net, with a fanout of up to 1,933 in one unit, and configuration inputs
   that fan out to tens of pins break the slew, capacitance and fanout limits before
-  buffering. Placement repairs these.
+  buffering. They are left to the buffering in placement.
 
 A path between two units uses the output logic of one and the input logic of the other.
 Every unit run gives each side 2.5 ns outside the unit, so a failure can hide at a unit
