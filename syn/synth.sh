@@ -34,7 +34,7 @@ flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk"
   WORK_HOME="$work_dir" NUM_CORES="$threads" "$@")
 
 # Wall time and peak memory of each step, for the summary
-timed=(/usr/bin/time --append -o "$work_dir/run_time.txt" -f '%e %M')
+timed=(command time --append -o "$work_dir/run_time.txt" -f '%e %M')
 rm -f "$work_dir/run_time.txt"
 
 # OpenROAD cannot load a black box, so such a run stops at the Yosys netlist.
