@@ -243,7 +243,9 @@ end at an output.
 The fabric without its boxes (``UNIT=uk_fabric BLACKBOXES=uk_box``) maps to 48,416
 cells and 606,535 um2 in Yosys. OpenROAD cannot load a black box, so this run stops at
 the Yosys netlist. The fabric is then timed with the seven box netlists filled in, the
-box modules renamed by stage. That row covers every box-to-box link.
+box modules renamed by stage. That row covers every box-to-box link. The glue in
+``uk_min`` itself (reset synchronizer and port opening) is 6 cells and 169 um2, from a
+run with every unit as a black box.
 
 Multiplied by the instance counts, the units add up to about 2.44 million cells, 128
 macros and 49.8 mm2 before placement. The boxes take 17.0 mm2, the tx interfaces 24.5
@@ -295,7 +297,5 @@ Not done
 * The block was not synthesized or timed as one netlist, for the run time given above.
   Paths between the network interfaces, the fabric, the fault manager, partition control
   and the registers are covered only by the port budgets.
-* The small glue in ``uk_min`` itself (reset synchronizer and port opening) was not run
-  on its own.
 * Recovery and removal checks on the reset pins are left to ``make pnr``.
 * ``make pnr`` at NumPorts = 16 was not run.
