@@ -20,6 +20,9 @@ for unit in uk_ni_tx uk_ni_rx uk_fault_mgr uk_part_ctl uk_csr; do
   run_unit UNIT=$unit
 done
 
+# TOP-LEVEL GLUE
+run_unit UNIT=uk_min "BLACKBOXES=uk_ni_tx uk_ni_rx uk_fabric uk_fault_mgr uk_part_ctl uk_csr"
+
 # FABRIC WITHOUT ITS BOXES
 run_unit UNIT=uk_fabric BLACKBOXES=uk_box
 
