@@ -19,7 +19,7 @@ endif
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 
-.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units model mutants mutants-draw synth pnr clean
+.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units model mutants mutants-draw synth clean
 
 all: lint elab test
 
@@ -76,6 +76,11 @@ mutants-draw:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+# OpenROAD flow on IHP SG13G2, unit by unit from syn/config.mk and syn/uk_min.sdc (about
+# an hour); the whole block as one netlist was estimated at over ten hours.
+synth:
+	bash syn/synth_units.sh && bash syn/summary.sh
 
 clean:
 	rm -rf build
