@@ -206,7 +206,8 @@ Protocol models
        dropped as a duplicate and still acknowledged.
      - high
      - Its next copy goes in the unicast space with the resync flag and no tree.
-     - ``proto_no_resync_copy``; not built in the transmitter (known issue)
+     - ``proto_no_resync_copy``, ``ni_tx_smoke.given_up_member_resync``,
+       ``given_up_again_after_copy``
    * - PM-4
      - The retry limit drops a younger packet while an older one to the same destination
        is outstanding, and the older one is lost.
@@ -222,11 +223,116 @@ Protocol models
    * - PM-6
      - A copy that outlives four generation bumps of its partition is taken as current.
      - high
-     - None in the block. The specification states the bound.
-     - ``proto_gen1``; open
+     - Bumps are deferred while a head of the previous generation is held (CR-2).
+     - ``proto_gen1``; CR-2 tests
    * - PM-7
      - The transmitter's table pipeline reads a slot, sequence or mirror row that an
        operation two cycles ahead is about to write.
      - high
      - Forwarding from both later stages on every table.
      - ``pipe_unicast``, ``pipe_multicast`` and their twelve variants
+
+Code review of the main path
+============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR-1
+     - Labels committed and a stage-m enable raised, but the fabric reports the box in the
+       path only later. In between, a pair whose only clean path is the secondary path is
+       refused with code 2, and an acknowledgment that needs the exchange is lost.
+     - high
+     - The transmitter holds such packets, trees and acknowledgments until the box is
+       active. Code 2 is given only when the labels cut the pair.
+     - ``ni_tx_smoke.secondary_waits_for_box``, ``multicast_waits_for_box``,
+       ``random_box_switching``; top level ``test_review.test_cr1_stage0_fault_slow_consumer``
+   * - CR-2
+     - A worm held behind a stopped consumer outlives three more generation bumps of its
+       partition, so its two-bit generation is current again and the stale copy is
+       accepted.
+     - high
+     - Boxes, receivers and transmitters report a held head of the previous generation
+       per port. The fault manager defers a partition's next bump while any of its ports
+       reports one, so at most two generations exist.
+     - ``fault_smoke.stale_defers_bump``, ``no_wrap_while_stale``, ``ni_tx_smoke.previous_generation_bit``,
+       receiver and fabric unit tests; top level ``test_review.test_cr2_generation_wrap``
+   * - CR-3
+     - Clearing a partition's last label drops its stage-m enables, and the fabric cut
+       those healthy boxes as dead, aborting the worms crossing them.
+     - medium
+     - The fault manager marks only declared or inferred faulty stage-m boxes. The
+       fabric switches a healthy box out at a worm boundary with the hold, drain and
+       switch sequence.
+     - ``fault_smoke.stagem_fault_output``, ``fabric_smoke`` switch-out test; top level
+       ``test_review.test_cr3_clear_labels``
+   * - CR-4
+     - A flit dropped at a full receiver FIFO and an expiry of the transmitter's
+       injection-link watchdog made no event.
+     - medium
+     - ``uk_link_event_t`` has an overflow field. The transmitter pulses its watchdog
+       event and the receiver its overflow event. Both are counted by the fault manager
+       against the port's links and shown in the registers.
+     - ``ni_tx_smoke.injection_watchdog_event``, ``ni_rx_smoke`` overflow test,
+       ``fault_smoke.port_links``; top level ``test_review.test_cr4_port_link_events``
+   * - CR-5
+     - The receiver's ``tvalid``, ``tlast`` and ``tuser`` came through the FIFO read and
+       the CRC compare.
+     - medium
+     - The egress stream leaves from flops.
+     - ``ni_rx_smoke``, latency in ``test_perf``
+   * - CR-6
+     - With the watchdog limit at zero, a stage-m switch waits for ever on a worm whose
+       tail was lost on an injection link, and every later update stalls.
+     - medium
+     - The fault manager takes a switch that is not done after 16,383 cycles as done, so
+       other partitions keep their updates. The registers refuse a watchdog limit of zero
+       while any label or bypass is active, and a fault commit while the limit is zero.
+     - ``fault_smoke.switch_timeout``, ``ctrl_smoke``; top level
+       ``test_review.test_cr6_watchdog_zero``
+
+Partition commands under traffic
+================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PR-1
+     - The fabric's drain bit shows the region three and four cycles late. A port that
+       sent an acknowledgment two cycles before looks idle, so the masks could switch
+       with that flit still in flight.
+     - high
+     - The switch waits for five consecutive idle cycles of every port and a drained
+       fabric in the last of them.
+     - ``part_smoke.test_stale_drain``, assertion ``a_switch_after_drain``
+   * - PR-2
+     - The hold fell at the switch, but the fault manager republishes enables and
+       generations a few cycles later, so a packet accepted in between chose its path
+       under the old state.
+     - medium
+     - The hold is kept eight cycles after the switch.
+     - cycle model in ``part_smoke``
+   * - PR-3
+     - In the cycle of a merge, ports of both old partitions can win the multicast token
+       under the old masks, giving two holders in one new partition (the DR-6 deadlock).
+     - medium
+     - A held idle port gets no grant, and the switch waits until the region holds no
+       token.
+     - ``part_smoke.test_token``, assertion ``a_no_token_at_switch``
+   * - PR-4
+     - An abort, a timeout and the switch can meet in one cycle.
+     - medium
+     - Abort wins over timeout, and timeout over the switch.
+     - ``part_smoke.test_abort``, ``test_timeout``
