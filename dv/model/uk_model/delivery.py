@@ -52,6 +52,9 @@ class Record:
     outcome: Outcome
     ingress_cycle: int = None
     delivered: dict = field(default_factory=dict)  # port -> egress cycle of the first beat
+    status_allowed: set = field(default_factory=set)  # codes that may end it instead of delivery
+    reported: int = 0  # status code it was ended with
+    reported_cycle: int = None
 
 
 class Scoreboard:
@@ -67,6 +70,8 @@ class Scoreboard:
         self.errored_copies = []
         self.good_copies = 0
         self.status_reports = 0
+        self.late_copies = 0
+        self.allow_error_copies = False  # set while a test corrupts flits in the fabric
         self.cover = Counter()
 
     def error(self, text):
@@ -94,7 +99,7 @@ class Scoreboard:
     def egress(self, port, source, payload, multicast, error, cycle=None):
         if error:
             self.errored_copies.append((port, source, cycle))
-            if not self._error_allowed(port, source, payload):
+            if not self.allow_error_copies and not self._error_allowed(port, source, payload):
                 self.error(f"egress {port}: unexpected error-flagged packet from {source}")
             return
         queue = self.pending[(source, port)]
@@ -119,6 +124,12 @@ class Scoreboard:
                 return
         for record in self.records:
             if record.packet.source == source and record.packet.payload == payload:
+                if record.reported and port in record.outcome.delivery and port not in record.delivered:
+                    # A reported packet may still arrive once, from a copy sent before the report.
+                    record.delivered[port] = cycle
+                    self.late_copies += 1
+                    self.cover["reported packet delivered later"] += 1
+                    return
                 if port in record.delivered:
                     self.error(f"egress {port}: packet {record.packet.ident} from {source} duplicated")
                 else:
@@ -139,6 +150,13 @@ class Scoreboard:
         self.status_reports += 1
         self.cover[f"status code {code}"] += 1
         queue = self.refusals[source]
+        if queue and queue[0].outcome.status == code and queue[0].packet.dest == dest:
+            queue.popleft()
+            return
+        record = self._reportable(source, dest, code)
+        if record is not None:
+            self._end_by_report(record, code, cycle)
+            return
         if not queue:
             self.error(f"ingress {source}: unexpected status code {code} for dest {dest}")
             return
@@ -149,6 +167,37 @@ class Scoreboard:
                 f"ingress {source}: status code {code} dest {dest}, expected code {expected} "
                 f"dest {record.packet.dest} (packet {record.packet.ident})"
             )
+
+    def allow_status(self, record, *codes):
+        """Let a status report of one of these codes end a record in place of its delivery."""
+        record.status_allowed.update(codes)
+
+    def allow_status_for_pairs(self, pairs, *codes):
+        """Every record still pending on one of these pairs may end with a report."""
+        count = 0
+        for pair in pairs:
+            for record in self.pending.get(pair, ()):
+                record.status_allowed.update(codes)
+                count += 1
+        return count
+
+    def _reportable(self, source, dest, code):
+        for record in self.records:
+            packet = record.packet
+            if packet.source != source or record.reported or code not in record.status_allowed:
+                continue
+            if packet.dest == dest or dest in record.outcome.delivery:
+                return record
+        return None
+
+    def _end_by_report(self, record, code, cycle):
+        record.reported = code
+        record.reported_cycle = cycle
+        self.cover[f"packet ended by status code {code}"] += 1
+        for port in record.outcome.delivery:
+            queue = self.pending.get((record.packet.source, port))
+            if queue and record in queue:
+                queue.remove(record)
 
     # END OF TEST
     def missing(self):

@@ -87,6 +87,7 @@ class Testbench:
         # egress state
         self.tready_probability = 1.0
         self.tready_vector = 0
+        self.egress_hold = 0  # ports whose consumer keeps tready low
         self.egress_words = [[] for _ in range(self.num_ports)]
         self.egress_start = [None] * self.num_ports
         self.egress_source = [None] * self.num_ports
@@ -288,6 +289,7 @@ class Testbench:
                     tready |= self.random.getrandbits(self.num_ports)
                     if self.tready_probability > 0.75:
                         tready |= self.random.getrandbits(self.num_ports)
+            tready &= ~self.egress_hold
             if tready != self.tready_vector:
                 dut.tile_rx_tready_i.value = tready
                 self.tready_vector = tready

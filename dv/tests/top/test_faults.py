@@ -2,9 +2,27 @@ import cocotb
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, RisingEdge
 
+from faults import (
+    FLIT_DATA,
+    FLIT_HEAD,
+    FLIT_TAIL,
+    FLIT_VC,
+    Faults,
+    Probe,
+    adopt_labels,
+    bit,
+    check_no_labels,
+    configure,
+    covered_links,
+    head_header,
+    is_data_head,
+    is_valid,
+    wait_labels,
+    wait_register,
+)
 from tb import TEST_TIMEOUT_US, TestFailure, flit_value, scale, setup
-from uk_model import SECONDARY, Header, Label, criterion_fail_bits, criterion_index, packet_crc
-from uk_model import select_path, unreachable_pairs
+from uk_model import PRIMARY, SECONDARY, Header, Label, criterion_fail_bits, criterion_index, packet_crc
+from uk_model import path_links, select_path, unicast_copy_members, unreachable_pairs
 from uk_model.registers import firewall_event
 
 # Four labels that pass the criterion pairwise: a stage-3 box, links at stages 1, 6 and 5
@@ -138,3 +156,266 @@ async def test_firewall_drop(dut):
         tb.random_packet(port, port ^ 0x0F)
     await tb.drain(limit=3000)
     assert tb.board.good_copies == 4
+
+
+# AUTOMATIC LABELS: THE CORNER CASES
+FAST_WATCHDOG = 64  # cycles, so that a dead link is labelled within a few hundred cycles
+STUCK_BIT = FLIT_DATA + 10  # header bit 10 is clear in every unicast acknowledgment
+
+
+def label_links(*labels):
+    return covered_links(labels, 6)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_stage0_box_fault_automatic(dut):
+    tb = await setup(dut, seed=311)
+    faults = Faults(tb)
+    await configure(tb, watchdog=FAST_WATCHDOG)
+    tb.board.allow_error_copies = True
+    box = 5
+    ports = (2 * box, 2 * box + 1)
+    for source in range(tb.num_ports):
+        tb.random_packet(source, ports[source & 1], beats=tb.random.randint(2, 12))
+        tb.random_packet(ports[source & 1], source, beats=4)
+    await tb.cycles(60)
+
+    # Both outputs of stage-0 box 5 go dead until the fabric has taken the box out of the path.
+    dead = faults.dead_box(0, box)
+    bypass, waited = await wait_register(tb, "STAGE0_BYPASS", lambda value: value >> box & 1, limit=6000)
+    await wait_register(tb, "STAGE0_ACTIVE", lambda value: not value >> box & 1, limit=3000)
+    for tamper in dead:
+        await tamper.finish()
+    tb.log.info(f"stage-0 box {box} bypassed {waited} cycles after its outputs died")
+    tb.config.stage0_box_fault = 1 << box
+    assert bypass == tb.config.stage0_bypass_mask(), f"STAGE0_BYPASS {bypass:#x}"
+    assert await tb.read("STAGEM_ENABLE") == tb.config.stagem_enable_mask()
+    await check_no_labels(tb, "stage-0 box fault")
+
+    # Stage m takes over bit 0: a head on stage-1 link j is for port j only.
+    wrong = []
+    seen = [0]
+
+    def watch(key, value, cycle):
+        if is_valid(value) and bit(value, FLIT_HEAD):
+            seen[0] += 1
+            if head_header(value).dest != key[1]:
+                wrong.append((cycle, key, head_header(value)))
+
+    probe = Probe(tb, {(1, port): tb.link_flit(1, port) for port in ports}, watch)
+    for source in range(tb.num_ports):
+        tb.random_packet(source, ports[~source & 1], beats=3)
+        tb.random_packet(ports[source & 1], source, beats=3)
+    await tb.drain(limit=12000)
+    probe.stop()
+    assert not tb.status_events, f"refusals {tb.status_events[:5]}"
+    assert seen[0] >= 2 * tb.num_ports, f"only {seen[0]} heads on stage-1 links {ports}"
+    assert not wrong, f"heads for another port behind the bypass: {wrong[:3]}"
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_fault_cuts_packet_in_flight(dut):
+    tb = await setup(dut, seed=312)
+    faults = Faults(tb)
+    await configure(tb, watchdog=FAST_WATCHDOG)
+    tb.board.allow_error_copies = True
+    source, dest, stage = 12, 50, 3
+    link = path_links(source, dest, 6)[stage]
+    cut = {"head": None, "flits": 0}
+
+    # The link dies after the head and three body flits of the first worm from 12 have passed.
+    def rewrite(value, cycle):
+        if cut["head"] is None:
+            if is_data_head(value) and head_header(value).source == source:
+                cut["head"] = cycle
+            return None
+        if cut["flits"] < 3:
+            cut["flits"] += int(is_valid(value))
+            return None
+        return 0
+
+    tamper = faults._start(tb.link_flit(stage, link), rewrite, None, "cut")
+    first = tb.random_packet(source, dest, beats=16)
+    for other in range(tb.num_ports):
+        if other != source:
+            tb.random_packet(other, tb.random.randrange(tb.num_ports), beats=8)
+    waited = await adopt_labels(tb, label_links(Label(stage, link)), limit=6000)
+    assert cut["head"] is not None and cut["flits"] == 3, "the worm was not cut in flight"
+    tb.log.info(f"link ({stage}, {link}) labelled {waited} cycles after the cut at cycle {cut['head']}")
+    follow = tb.random_packet(source, dest, beats=16)
+    await tb.drain(limit=8000)
+    tamper.stop()
+    assert dest in first.record.delivered and dest in follow.record.delivered
+    assert select_path(tb.config, source, dest) == SECONDARY
+    assert not tb.status_events, f"refusals {tb.status_events[:5]}"
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_multicast_branch_behind_fault(dut):
+    tb = await setup(dut, seed=313)
+    faults = Faults(tb)
+    tb.board.allow_error_copies = True
+    source, base, mask = 0, 8, 0b000111  # members 8 to 15
+    stage, link = 1, 12  # the tree's stage-1 branch to members 12 and 13
+    assert all(path_links(source, member, 6)[stage] == link for member in (12, 13))
+    stuck = faults.stuck_bit(stage, link, STUCK_BIT, 1)
+    for _ in range(8):
+        tb.random_packet(source, base, beats=8, tuser=mask)
+    await adopt_labels(tb, label_links(Label(stage, link)), limit=6000)
+    assert unicast_copy_members(tb.config, source, base, mask) == {12, 13}
+
+    # Behind the label, members 12 and 13 get unicast copies through stage-1 link 13.
+    copies = []
+
+    def watch(key, value, cycle):
+        if is_data_head(value) and head_header(value).source == source:
+            copies.append(head_header(value).dest)
+
+    probe = Probe(tb, {(1, 13): tb.link_flit(1, 13)}, watch)
+    frames = [tb.random_packet(source, base, beats=8, tuser=mask) for _ in range(3)]
+    for other in range(1, tb.num_ports):
+        tb.random_packet(other, tb.random.randrange(tb.num_ports), beats=4)
+    await tb.drain(limit=10000)
+    probe.stop()
+    stuck.stop()
+    for frame in frames:
+        assert set(frame.record.delivered) == set(range(8, 16))
+    assert sorted(copies).count(12) >= 3 and sorted(copies).count(13) >= 3, f"copies on link 13: {copies}"
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_acknowledgment_path_crosses_fault(dut):
+    tb = await setup(dut, seed=314)
+    faults = Faults(tb)
+    tb.board.allow_error_copies = True
+    source, dest, stage = 5, 40, 2
+    link = path_links(dest, source, 6)[stage]
+    assert link not in (path_links(source, dest, 6)[stage], path_links(source, dest, 6, secondary=True)[stage])
+    stuck = faults.stuck_bit(stage, link, STUCK_BIT, 1)
+    for _ in range(12):
+        tb.random_packet(source, dest, beats=4)
+    await adopt_labels(tb, label_links(Label(stage, link)), limit=8000)
+    assert select_path(tb.config, source, dest) == PRIMARY
+    assert select_path(tb.config, dest, source) == SECONDARY
+
+    # Data keeps the primary path, and the acknowledgments take the exchange at stage m.
+    heads = {"data": [], "ack": []}
+
+    def watch(key, value, cycle):
+        if not is_valid(value) or not bit(value, FLIT_HEAD):
+            return
+        header = head_header(value)
+        if key == (6, source) and header.source == source and header.dest == dest and not header.ack:
+            heads["data"].append(header.path)
+        if key == (6, dest ^ 1) and header.ack and header.source == dest and header.dest == source:
+            heads["ack"].append(header.path)
+
+    probe = Probe(tb, {(6, source): tb.link_flit(6, source), (6, dest ^ 1): tb.link_flit(6, dest ^ 1)}, watch)
+    for _ in range(8):
+        tb.random_packet(source, dest, beats=4)
+    await tb.drain(limit=8000)
+    probe.stop()
+    stuck.stop()
+    assert heads["data"] and set(heads["data"]) == {0}, f"data heads' path bits {heads['data']}"
+    assert len(heads["ack"]) >= 1 and set(heads["ack"]) == {1}, f"acknowledgment path bits {heads['ack']}"
+    assert not tb.status_events
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_criterion_fail_under_traffic(dut):
+    tb = await setup(dut, seed=315)
+    faults = Faults(tb)
+    tb.board.allow_error_copies = True
+    first, second = FAILING_LABELS
+    await tb.commit_faults(labels=[first])
+    after = tb.config.copy()
+    after.labels = [first, second] + [None] * 6
+    cut = sorted(unreachable_pairs(after))
+    assert cut
+    busy = cut[:: max(1, len(cut) // 12)][:12]
+    for source, dest in busy:
+        for _ in range(3):
+            tb.random_packet(source, dest, beats=6)
+    for source in range(tb.num_ports):
+        tb.random_packet(source, tb.random.randrange(tb.num_ports), beats=6)
+    await tb.cycles(30)
+
+    # The second label comes from the hardware, while the cut pairs have packets outstanding.
+    stuck = faults.stuck_bit(second.stage, second.link, STUCK_BIT, 1)
+    labels, waited = await wait_labels(tb, label_links(first, second), limit=8000)
+    stuck.stop()
+    tb.config.labels = labels
+    dropped = tb.board.allow_status_for_pairs(cut, 2, 5)
+    await check_labels_published(tb)
+    tb.log.info(f"second label after {waited} cycles, {dropped} packets on cut pairs may be dropped")
+
+    late = [tb.random_packet(source, dest, beats=3) for source, dest in busy]
+    for source in range(tb.num_ports):
+        tb.random_packet(source, tb.random.randrange(tb.num_ports), beats=4)
+    await tb.drain(limit=10000)
+    for frame in late:
+        assert frame.record.outcome.status == 2 and not frame.record.delivered
+    reported = sum(1 for record in tb.board.records if record.reported == 5)
+    tb.log.info(f"{len(cut)} pairs cut, {reported} outstanding packets reported dropped")
+
+
+# ISOLATED UPSETS AND SLOW CONSUMERS
+def stream_rate(frames, dest):
+    """Data-packet flits per cycle at the egress over the second half of a stream."""
+    starts = sorted(frame.record.delivered[dest] for frame in frames)
+    half = starts[len(starts) // 2 :]
+    flits = (len(half) - 1) * (len(frames[0].tdata) + 2)
+    return flits / max(1, half[-1] - half[0])
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_isolated_upsets_no_label(dut):
+    tb = await setup(dut, seed=316)
+    faults = Faults(tb)
+    tb.board.allow_error_copies = True
+    source, dest, stage = 3, 33, 4
+    link = path_links(source, dest, 6)[stage]
+    body = lambda value: is_valid(value) and not bit(value, FLIT_HEAD) and not bit(value, FLIT_TAIL)  # noqa: E731
+    upsets = [
+        ("data bit", lambda: faults.flip_flits(stage, link, 1 << (FLIT_DATA + 9), select=body)),
+        ("vc bit", lambda: faults.flip_flits(stage, link, 1 << FLIT_VC, select=body)),
+        ("tail bit", lambda: faults.flip_flits(stage, link, 1 << FLIT_TAIL, select=body)),
+        ("data credit", lambda: faults.drop_credits(stage, link, vc=0)),
+        ("acknowledgment credit", lambda: faults.drop_credits(stage, link, vc=1)),
+    ]
+    for name, start in upsets:
+        tamper = start()
+        for _ in range(6):
+            tb.random_packet(source, dest, beats=16)
+            tb.random_packet(dest, source, beats=2)
+        await tb.drain(limit=6000)
+        assert tamper.changed == 1, f"{name} upset not injected"
+        # One idle watchdog period lets a lost credit come home.
+        await tb.cycles(600)
+        await check_no_labels(tb, f"after the {name} upset")
+        tb.check()
+
+    frames = [tb.random_packet(source, dest, beats=16) for _ in range(24)]
+    await tb.drain(limit=4000)
+    rate = stream_rate(frames, dest)
+    tb.log.info(f"{source} to {dest} after five upsets on link ({stage}, {link}): {rate:.3f} flits per cycle")
+    assert rate >= 0.90, f"link ({stage}, {link}) runs at {rate:.3f} flits per cycle after isolated upsets"
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_slow_consumer_no_watchdog(dut):
+    tb = await setup(dut, seed=317)
+    # With a threshold of one event, a single watchdog expiry would publish a label.
+    await configure(tb, threshold=1)
+    slow = 20
+    tb.egress_hold = 1 << slow
+    for source in range(tb.num_ports):
+        tb.random_packet(source, slow if source % 4 == 0 else tb.random.randrange(tb.num_ports), beats=16)
+        tb.random_packet(source, tb.random.randrange(tb.num_ports), beats=8)
+    await tb.cycles(3000)
+    await check_no_labels(tb, "while port 20 holds tready low")
+    tb.egress_hold = 0
+    await tb.drain(limit=8000)
+    await check_no_labels(tb, "after the slow consumer")
+    tb.check()
+    assert not tb.status_events

@@ -1,7 +1,22 @@
 import cocotb
 
-from tb import TEST_TIMEOUT_US, setup, unsigned
-from uk_model import Header, path_links
+from faults import (
+    FLIT_DATA,
+    Faults,
+    LinkCounter,
+    UniformLoad,
+    adopt_labels,
+    configure,
+    covered_links,
+    is_valid,
+    mark_affected,
+    resume_cycles,
+    wait_labels,
+    wait_register,
+)
+from tb import TEST_TIMEOUT_US, TestFailure, flit_value, setup, unsigned
+from uk_model import SECONDARY, Header, Label, path_links, select_path
+from uk_model.registers import part_command
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -76,3 +91,297 @@ async def test_dr13_overlength_packet(dut):
     await tb.drain(limit=3000)
     assert 20 in last.record.delivered
     tb.log.info(f"error-flagged copies seen: {len(tb.board.errored_copies)}")
+
+
+# FAULT AND RECOVERY FINDINGS
+FAST_WATCHDOG = 64
+STUCK_BIT = FLIT_DATA + 10
+RECOVERY_LIMIT = 1500
+
+
+async def commit_quietly(tb, labels=(), stage0_box_fault=0, stagem_box_fault=0):
+    """FAULT_COMMIT without waiting for the fabric, mirrored in the model."""
+    slots = list(labels) + [None] * (8 - len(labels))
+    for index, label in enumerate(slots):
+        await tb.write(f"SW_LABEL{index}", label.to_register() if label else 0)
+    await tb.write("STAGEM_BOX_FAULT", stagem_box_fault)
+    await tb.write("STAGE0_BOX_FAULT", stage0_box_fault)
+    await tb.write("FAULT_COMMIT", 1)
+    tb.config.labels = slots
+    tb.config.stage0_box_fault = stage0_box_fault
+    tb.config.stagem_box_fault = stagem_box_fault
+
+
+async def check_fabric_settled(tb, limit=4000):
+    await wait_register(tb, "STAGEM_ACTIVE", lambda value: value == tb.config.stagem_enable_mask(), limit)
+    full = (1 << (tb.num_ports // 2)) - 1
+    await wait_register(tb, "STAGE0_ACTIVE", lambda value: value == full & ~tb.config.stage0_bypass_mask(), limit)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_cr1_stage0_fault_with_slow_consumer(dut):
+    tb = await setup(dut, seed=411)
+    box, slow = 7, 14  # port 14 is behind the box that is bypassed
+    tb.egress_hold = 1 << slow
+    load = UniformLoad(tb, 0.25)
+    await tb.cycles(200)
+    await commit_quietly(tb, stage0_box_fault=1 << box)
+    await tb.cycles(3000)
+    tb.egress_hold = 0
+    await tb.cycles(200)
+    load.stop()
+    await tb.drain(limit=10000)
+    await check_fabric_settled(tb)
+    assert not tb.status_events, f"refusals of reachable pairs: {tb.status_events[:5]}"
+    assert tb.board.good_copies > 0
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_cr2_stale_copy_after_four_bumps(dut):
+    tb = await setup(dut, seed=412)
+    faults = Faults(tb)
+    source, member, other = 0, 1, 5
+    held_at = 0  # port 0's consumer stops, and worms to it hold stage-1 link 0
+    fillers = (6, 10, 14, 18, 22)
+    first, second, third = Label(stage=2, link=0), Label(stage=4, link=40), Label(stage=3, link=48)
+    for filler in fillers:
+        assert path_links(filler, held_at, 6)[1] == 0
+        assert all(label.link not in (path_links(filler, held_at, 6)[label.stage],
+                                      path_links(held_at, filler, 6)[label.stage])
+                   for label in (first, second, third))
+    assert path_links(source, member, 6)[first.stage] == first.link
+
+    tb.egress_hold = 1 << held_at
+    for filler in fillers:
+        tb.random_packet(filler, held_at, beats=16)
+    await tb.cycles(150)
+    multicast = tb.random_packet(source, member, beats=2, tuser=0b000100)  # members 1 and 5
+    await tb.cycles(200)
+    assert other in multicast.record.delivered, "the branch to port 5 did not arrive"
+    assert member not in multicast.record.delivered, "the copy to port 1 was not held"
+
+    # Bump 1 moves pair 0 to 1 to its secondary path, where port 1 takes a fresh copy.
+    await tb.commit_faults(labels=[first], settle=300)
+    assert member in multicast.record.delivered, "no fresh copy on the secondary path"
+    unicast = tb.random_packet(source, member, beats=3)
+    await tb.cycles(200)
+    assert member in unicast.record.delivered
+
+    # Bumps 2 and 3 by software, bump 4 by an automatic label.
+    await tb.commit_faults(labels=[first, second], settle=100)
+    await tb.commit_faults(labels=[first], settle=100)
+    stuck = faults.stuck_bit(third.stage, third.link, STUCK_BIT, 1)
+    for _ in range(6):
+        tb.random_packet(16, 50, beats=4)
+    tb.board.allow_error_copies = True
+    labels, _ = await wait_labels(tb, covered_links([first, third], 6), limit=6000)
+    stuck.stop()
+    tb.config.labels = labels
+
+    # The stale tree copy leaves when port 0's consumer starts again.
+    tb.egress_hold = 0
+    last = tb.random_packet(source, member, beats=3)
+    await tb.drain(limit=8000)
+    assert member in last.record.delivered
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_cr3_clear_labels_under_traffic(dut):
+    tb = await setup(dut, seed=413)
+    labels = [Label(stage=3, link=0b001010, box=True), Label(stage=1, link=0b100111), Label(stage=5, link=0b110001)]
+    await tb.commit_faults(labels=labels)
+    load = UniformLoad(tb, 0.25, beats=(1, 8))
+    await tb.cycles(400)
+    counter = LinkCounter(tb, [(0, port) for port in range(tb.num_ports)] + [(6, port) for port in range(tb.num_ports)])
+    await commit_quietly(tb)
+    await tb.cycles(1200)
+    load.stop()
+    await tb.drain(limit=8000)
+    counter.stop()
+    await check_fabric_settled(tb)
+    tb.log.info(f"{counter.heads} heads counted while the labels were cleared")
+    assert counter.heads > 0
+    assert not counter.aborted, f"aborted tails on ejection links: {counter.aborted[:5]}"
+    assert not counter.resent, f"resent packets: {counter.resent[:5]}"
+    assert not tb.board.errored_copies
+
+
+def event_register(tb, words):
+    """The register that the map gives for an event count, found by the words of its name."""
+    for name in tb.registers:
+        if all(word in name for word in words):
+            return name
+    raise TestFailure(f"the register map has no register for {' '.join(words).lower()} events")
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_cr4_injection_watchdog_counted(dut):
+    tb = await setup(dut, seed=414)
+    faults = Faults(tb)
+    await configure(tb, watchdog=FAST_WATCHDOG)
+    name = event_register(tb, ("INJECT",))
+    before = await tb.read(name)
+    port = 9
+    dead = faults.dead_link(6, port)
+    for _ in range(3):
+        tb.random_packet(port, 40, beats=8)
+    await tb.cycles(6 * FAST_WATCHDOG)
+    await dead.finish()
+    after = await tb.read(name)
+    assert after != before, f"{name} did not count the injection-link watchdog ({before:#x})"
+    await tb.drain(limit=6000)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_cr4_ejection_overflow_counted(dut):
+    tb = await setup(dut, seed=415)
+    name = event_register(tb, ("OVERFLOW",))
+    before = await tb.read(name)
+    port = 27
+    tb.egress_hold = 1 << port
+    for source in (1, 2, 3, 4):
+        tb.random_packet(source, port, beats=16)
+    await tb.cycles(300)
+    try:
+        conservation = dut.u_fabric.u_fabric_chk.credit_check_enable
+    except AttributeError:
+        conservation = None
+    if conservation is not None:
+        conservation.value = 0
+    injected = Faults(tb)._start(
+        tb.link_flit(0, port), lambda value, cycle: None if is_valid(value) else flit_value(0x5A5A5A5A), 1, "extra"
+    )
+    await injected.task
+    await tb.cycles(4)
+    after = await tb.read(name)
+    assert injected.changed == 1
+    assert after != before, f"{name} did not count the flit at a full receiver ({before:#x})"
+    tb.egress_hold = 0
+    tb.board.allow_error_copies = True
+    await tb.drain(limit=6000)
+    if conservation is not None:
+        conservation.value = 1
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_cr6_watchdog_zero_refused(dut):
+    tb = await setup(dut, seed=416)
+    await tb.commit_faults(labels=[Label(stage=2, link=17)])
+    await tb.write("WATCHDOG_LIMIT", 0)
+    # The shadow takes the value, and the commit that would put it in use is refused.
+    await tb.write("CFG_COMMIT", 1, error=True)
+    await tb.write("WATCHDOG_LIMIT", 512)
+    await tb.write("CFG_COMMIT", 1)
+
+    # The other order: a label published while the watchdog is off is refused too.
+    await tb.commit_faults()
+    await tb.write("WATCHDOG_LIMIT", 0)
+    await tb.write("CFG_COMMIT", 1)
+    await tb.write("SW_LABEL0", Label(stage=2, link=17).to_register())
+    await tb.write("FAULT_COMMIT", 1, error=True)
+    assert await tb.read("LABEL0") == 0
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_dr1_enable_stagem_under_traffic(dut):
+    tb = await setup(dut, seed=421)
+    tb.tready_probability = 0.7
+    for source in range(tb.num_ports):
+        for _ in range(3):
+            tb.random_packet(source, source ^ 5, beats=16)
+            tb.random_packet(source, tb.random.randrange(tb.num_ports), beats=8)
+    await tb.cycles(150)
+    await commit_quietly(tb, labels=[Label(stage=4, link=21)])
+    await tb.drain(limit=15000)
+    await check_fabric_settled(tb)
+    assert not tb.status_events
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_dr2_bypass_behind_full_receiver(dut):
+    tb = await setup(dut, seed=422)
+    box, port = 1, 2
+    tb.egress_hold = 1 << port
+    for source in range(0, tb.num_ports, 4):
+        tb.random_packet(source, port, beats=16)
+        tb.random_packet(source, port + 1, beats=16)
+    await tb.cycles(200)
+    await commit_quietly(tb, stage0_box_fault=1 << box)
+    await tb.cycles(400)
+    tb.egress_hold = 0
+    await tb.drain(limit=8000)
+    await check_fabric_settled(tb)
+    assert not tb.status_events
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_dr4_fault_beside_waiting_partition_command(dut):
+    tb = await setup(dut, seed=423)
+    await tb.set_partitions([0x1F] * 64)
+    tb.board.allow_error_copies = True
+    faults = Faults(tb)
+    slow = 3
+    tb.egress_hold = 1 << slow
+    for source in range(0, 32, 2):
+        tb.random_packet(source, slow, beats=16)
+    load = UniformLoad(tb, 0.3, ports=range(32, 64))
+    await tb.cycles(300)
+
+    # The command on half 0 waits for port 3, and a label in half 1 must not wait behind it.
+    for port in range(32):
+        await tb.write(f"PART_MASK{port}", 0x1F)
+    await tb.write("PART_CMD", part_command(0, 0x1F))
+    stage, link = 3, 0b101101
+    start = tb.cycle
+    affected = mark_affected(tb, {(stage, link)})
+    faults.stuck_bit(stage, link, STUCK_BIT, 1)
+    await adopt_labels(tb, {(stage, link)}, limit=RECOVERY_LIMIT)
+    await tb.cycles(max(0, start + RECOVERY_LIMIT - tb.cycle))
+    load.stop()
+    worst = resume_cycles(tb, affected, start)
+    tb.log.info(f"half 1 resumed within {worst} cycles beside the waiting command (make test)")
+    assert worst <= RECOVERY_LIMIT
+    tb.egress_hold = 0
+    await tb.drain(limit=8000)
+    await faults.stop_all()
+    status = await tb.wait_partition_command(200)
+    assert status & 0x7 == 0x2, f"PART_STATUS {status:#x}"
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_dr5_merge_recomputes_enables(dut):
+    tb = await setup(dut, seed=424)
+    await tb.set_partitions([0x1F] * 64)
+    await tb.commit_faults(labels=[Label(stage=1, link=2)])
+    assert await tb.read("STAGEM_ENABLE") == 0xFFFF
+    await tb.set_partitions([0x3F] * 64)
+    await check_fabric_settled(tb)
+    assert await tb.read("STAGEM_ENABLE") == tb.config.stagem_enable_mask() == 0xFFFFFFFF
+    for source in range(32, 64, 2):
+        for dest in (2, 3):
+            assert select_path(tb.config, source, dest) == SECONDARY
+            tb.random_packet(source, dest, beats=4)
+    await tb.drain(limit=6000)
+    assert not tb.status_events, f"refusals after the merge: {tb.status_events[:5]}"
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_dr12_frozen_receiver_labelled(dut):
+    tb = await setup(dut, seed=425)
+    faults = Faults(tb)
+    await configure(tb, watchdog=FAST_WATCHDOG)
+    tb.board.allow_error_copies = True
+    stage, link = 3, 22
+    # The receiver keeps what it holds and neither takes a flit nor returns a credit.
+    frozen = [faults.frozen_receiver(stage, link), faults.dead_link(stage, link)]
+    for source in range(tb.num_ports):
+        if path_links(source, source ^ 0x3F, 6)[stage] == link:
+            tb.random_packet(source, source ^ 0x3F, beats=8)
+    for source, dest in ((22, 40), (22, 41), (6, 32)):
+        if path_links(source, dest, 6)[stage] == link:
+            tb.random_packet(source, dest, beats=8)
+    waited = await adopt_labels(tb, {(stage, link)}, limit=4000)
+    tb.log.info(f"frozen receiver on ({stage}, {link}) labelled after {waited} cycles")
+    await tb.drain(limit=8000)
+    for tamper in frozen:
+        tamper.stop()
