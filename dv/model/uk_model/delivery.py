@@ -72,6 +72,7 @@ class Scoreboard:
         self.status_reports = 0
         self.late_copies = 0
         self.allow_error_copies = False  # set while a test corrupts flits in the fabric
+        self.uncertain = {}  # (source, dest) -> codes that may end a packet submitted now
         self.cover = Counter()
 
     def error(self, text):
@@ -84,6 +85,8 @@ class Scoreboard:
         """Register a packet when its first beat is offered."""
         outcome = expected_outcome(self.config, packet)
         record = Record(packet, outcome, ingress_cycle=cycle)
+        for port in outcome.delivery:
+            record.status_allowed.update(self.uncertain.get((packet.source, port), ()))
         if outcome.multicast:
             self.cover[f"multicast of {len(outcome.delivery)}"] += 1
         elif outcome.delivery:

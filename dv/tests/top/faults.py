@@ -425,6 +425,19 @@ async def adopt_labels(tb, expected_links, limit):
     return waited
 
 
+async def commit_quietly(tb, labels=(), stage0_box_fault=0, stagem_box_fault=0):
+    """FAULT_COMMIT without waiting for the fabric, mirrored in the model."""
+    slots = list(labels) + [None] * (8 - len(labels))
+    for index, label in enumerate(slots):
+        await tb.write(f"SW_LABEL{index}", label.to_register() if label else 0)
+    await tb.write("STAGEM_BOX_FAULT", stagem_box_fault)
+    await tb.write("STAGE0_BOX_FAULT", stage0_box_fault)
+    await tb.write("FAULT_COMMIT", 1)
+    tb.config.labels = slots
+    tb.config.stage0_box_fault = stage0_box_fault
+    tb.config.stagem_box_fault = stagem_box_fault
+
+
 # LOAD AND RECOVERY
 class UniformLoad:
     """Bernoulli packet arrivals to uniform destinations; a tile holds at most `depth` packets."""

@@ -341,11 +341,14 @@ async def test_criterion_fail_under_traffic(dut):
     await tb.cycles(30)
 
     # The second label comes from the hardware, while the cut pairs have packets outstanding.
+    # Until the model has it, a packet on a cut pair may be delivered, refused or dropped.
+    tb.board.uncertain = {pair: (2, 5) for pair in cut}
+    dropped = tb.board.allow_status_for_pairs(cut, 2, 5)
     stuck = faults.stuck_bit(second.stage, second.link, STUCK_BIT, 1)
     labels, waited = await wait_labels(tb, label_links(first, second), limit=8000)
     stuck.stop()
     tb.config.labels = labels
-    dropped = tb.board.allow_status_for_pairs(cut, 2, 5)
+    tb.board.uncertain = {}
     await check_labels_published(tb)
     tb.log.info(f"second label after {waited} cycles, {dropped} packets on cut pairs may be dropped")
 

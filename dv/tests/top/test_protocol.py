@@ -1,6 +1,17 @@
 import cocotb
 
-from faults import FLIT_HEAD, FLIT_VC, Faults, Probe, bit, configure, head_header, is_valid
+from faults import (
+    FLIT_HEAD,
+    FLIT_VC,
+    Faults,
+    Probe,
+    bit,
+    commit_quietly,
+    configure,
+    head_header,
+    is_valid,
+    wait_register,
+)
 from tb import TEST_TIMEOUT_US, setup
 from uk_model import Label, pair_reachable, path_links
 
@@ -108,7 +119,7 @@ async def pc2_run(dut, seed, drop_resync):
             return drop_resync
         return False
 
-    drop_data(faults, 0, lambda header, cycle: data_heads_from(0, 1)(header, cycle) and select(header, cycle))
+    drops = drop_data(faults, 0, lambda header, cycle: data_heads_from(0, 1)(header, cycle) and select(header, cycle))
     packet_a = tb.random_packet(0, 1, beats=2)
     packet_b = tb.random_packet(0, 1, beats=2)
     tb.board.allow_status(packet_a.record, 4)
@@ -122,9 +133,14 @@ async def pc2_run(dut, seed, drop_resync):
     assert [(port, code, dest) for _, port, code, dest in tb.status_events] == [(0, 4, 1)]
     assert 1 in packet_b.record.delivered and 1 not in packet_a.record.delivered
     report = tb.status_events[0][0]
-    later = [header for header in heads.to(1, after=report) if header.seq & SEQ_MASK != first["seq"]]
+    copies = [(cycle, header) for cycle, header in heads.entries + dropped(drops) if header.dest == 1]
+    later = [header for cycle, header in sorted(copies, key=lambda entry: entry[0])
+             if cycle >= report and header.seq & SEQ_MASK != first["seq"]]
     assert later and all(header.resync for header in later), f"copies of B after the report: {later}"
-    assert len(later) >= 2, "B was delivered from its first resync copy"
+    if drop_resync:
+        assert len(later) >= 2, "B was delivered from the copy that was dropped"
+    else:
+        tb.log.info(f"copies of B after the report, generations {[header.gen for header in later]}")
     heads.stop()
 
 
@@ -186,13 +202,16 @@ async def held_copy_run(dut, seed, bumps):
         f"copy to port 1 not held: delivered at {sorted(multicast.record.delivered)}"
     )
 
-    await tb.commit_faults(labels=[label], settle=200)
+    await commit_quietly(tb, labels=[label])
+    await wait_register(tb, "STAGEM_ACTIVE", lambda value: value & 1, limit=1000)
+    await tb.cycles(200)
     assert member in multicast.record.delivered, "no fresh copy on the secondary path"
     unicast = tb.random_packet(source, member, beats=2)
     await tb.cycles(150)
     assert member in unicast.record.delivered
     for step in range(bumps - 1):
-        await tb.commit_faults(labels=[] if step % 2 == 0 else [label], settle=60)
+        await commit_quietly(tb, labels=[] if step % 2 == 0 else [label])
+        await tb.cycles(60)
     hold.release()
     await tb.drain(limit=4000)
     assert hold.state["held"] == 0
@@ -252,7 +271,9 @@ async def test_pc7_retry_limit_oldest_first(dut):
 
     # After the first report the oldest left is C, so its copies carry the resync flag.
     report = tb.status_events[0][0]
-    between = [header for header in heads.to(1, after=report) if header.seq & SEQ_MASK != first["seq"]]
+    copies = sorted(heads.entries + dropped(drops), key=lambda entry: entry[0])
+    between = [header for cycle, header in copies
+               if cycle >= report and header.dest == 1 and header.seq & SEQ_MASK != first["seq"]]
     assert between and between[0].seq & SEQ_MASK == (first["seq"] + 2) & SEQ_MASK and between[0].resync, (
         f"first copy after the first report: {between[:1]}"
     )

@@ -6,6 +6,7 @@ from faults import (
     LinkCounter,
     UniformLoad,
     adopt_labels,
+    commit_quietly,
     configure,
     covered_links,
     is_valid,
@@ -99,19 +100,6 @@ STUCK_BIT = FLIT_DATA + 10
 RECOVERY_LIMIT = 1500
 
 
-async def commit_quietly(tb, labels=(), stage0_box_fault=0, stagem_box_fault=0):
-    """FAULT_COMMIT without waiting for the fabric, mirrored in the model."""
-    slots = list(labels) + [None] * (8 - len(labels))
-    for index, label in enumerate(slots):
-        await tb.write(f"SW_LABEL{index}", label.to_register() if label else 0)
-    await tb.write("STAGEM_BOX_FAULT", stagem_box_fault)
-    await tb.write("STAGE0_BOX_FAULT", stage0_box_fault)
-    await tb.write("FAULT_COMMIT", 1)
-    tb.config.labels = slots
-    tb.config.stage0_box_fault = stage0_box_fault
-    tb.config.stagem_box_fault = stagem_box_fault
-
-
 async def check_fabric_settled(tb, limit=4000):
     await wait_register(tb, "STAGEM_ACTIVE", lambda value: value == tb.config.stagem_enable_mask(), limit)
     full = (1 << (tb.num_ports // 2)) - 1
@@ -161,15 +149,20 @@ async def test_cr2_stale_copy_after_four_bumps(dut):
     assert member not in multicast.record.delivered, "the copy to port 1 was not held"
 
     # Bump 1 moves pair 0 to 1 to its secondary path, where port 1 takes a fresh copy.
-    await tb.commit_faults(labels=[first], settle=300)
+    # Stage-m boxes of the fillers' ports switch only when their worms have left.
+    await commit_quietly(tb, labels=[first])
+    await wait_register(tb, "STAGEM_ACTIVE", lambda value: value & 1, limit=1000)
+    await tb.cycles(300)
     assert member in multicast.record.delivered, "no fresh copy on the secondary path"
     unicast = tb.random_packet(source, member, beats=3)
     await tb.cycles(200)
     assert member in unicast.record.delivered
 
     # Bumps 2 and 3 by software, bump 4 by an automatic label.
-    await tb.commit_faults(labels=[first, second], settle=100)
-    await tb.commit_faults(labels=[first], settle=100)
+    await commit_quietly(tb, labels=[first, second])
+    await tb.cycles(100)
+    await commit_quietly(tb, labels=[first])
+    await tb.cycles(100)
     stuck = faults.stuck_bit(third.stage, third.link, STUCK_BIT, 1)
     for _ in range(6):
         tb.random_packet(16, 50, beats=4)
