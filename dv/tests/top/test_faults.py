@@ -259,8 +259,10 @@ async def test_multicast_branch_behind_fault(dut):
     stage, link = 1, 12  # the tree's stage-1 branch to members 12 and 13
     assert all(path_links(source, member, 6)[stage] == link for member in (12, 13))
     stuck = faults.stuck_bit(stage, link, STUCK_BIT, 1)
-    for _ in range(8):
+    for _ in range(4):
         tb.random_packet(source, base, beats=8, tuser=mask)
+    for other in range(2, 64, 8):
+        tb.random_packet(other, 12 + (other >> 3 & 1), beats=8)
     await adopt_labels(tb, label_links(Label(stage, link)), limit=6000)
     assert unicast_copy_members(tb.config, source, base, mask) == {12, 13}
 

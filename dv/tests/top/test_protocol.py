@@ -128,7 +128,7 @@ async def pc2_run(dut, seed, drop_resync):
         while "resync" not in first:
             assert tb.cycle - start < 6000, "cycle watchdog: no resync copy of B"
             await tb.cycles(1)
-        await tb.commit_faults(labels=[Label(stage=3, link=40)], settle=20)
+        await commit_quietly(tb, labels=[Label(stage=3, link=40)])
     await tb.drain(limit=6000)
     assert [(port, code, dest) for _, port, code, dest in tb.status_events] == [(0, 4, 1)]
     assert 1 in packet_b.record.delivered and 1 not in packet_a.record.delivered
@@ -329,17 +329,27 @@ async def test_pc8_state_pipeline_back_to_back(dut):
     await tb.drain(limit=2000)
     ack_probe.stop()
 
-    # A generation bump in the cycles after a head leaves
+    # A generation bump around the cycles after a head leaves. The commit is started a few
+    # cycles before the packet, because a register write and its publication take six.
     label = Label(stage=3, link=40)
     for offset in range(6):
+        await tb.write("SW_LABEL0", label.to_register() if offset % 2 == 0 else 0)
+        commit = cocotb.start_soon(tb.write("FAULT_COMMIT", 1))
+        await tb.cycles(offset)
         start = tb.cycle
         frame = tb.random_packet(0, 1, beats=2)
-        await tb.cycles(offset)
-        await tb.commit_faults(labels=[label] if offset % 2 == 0 else [], settle=80)
+        await commit
         await tb.drain(limit=2000)
+        generation = (offset + 1) % 4
         copies = heads.to(1, after=start)
-        assert len({header.gen for header in copies}) == 2, f"offset {offset}: no resend on the new generation {copies}"
+        assert copies and copies[-1].gen == generation, (
+            f"offset {offset}: copies {[(header.gen, header.retransmit) for header in copies]}, "
+            f"generation {generation} expected on the last"
+        )
         assert 1 in frame.record.delivered
+    tb.config.labels = [None] * 8
+    await commit_quietly(tb)
+    await tb.cycles(100)
 
     # Multicast after multicast, and two acknowledgments in consecutive cycles
     start = tb.cycle

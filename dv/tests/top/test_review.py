@@ -367,12 +367,10 @@ async def test_dr12_frozen_receiver_labelled(dut):
     stage, link = 3, 22
     # The receiver keeps what it holds and neither takes a flit nor returns a credit.
     frozen = [faults.frozen_receiver(stage, link), faults.dead_link(stage, link)]
-    for source in range(tb.num_ports):
-        if path_links(source, source ^ 0x3F, 6)[stage] == link:
-            tb.random_packet(source, source ^ 0x3F, beats=8)
-    for source, dest in ((22, 40), (22, 41), (6, 32)):
-        if path_links(source, dest, 6)[stage] == link:
-            tb.random_packet(source, dest, beats=8)
+    crossing = [(source, dest) for source in range(6, 64, 8) for dest in range(16, 24)]
+    assert all(path_links(source, dest, 6)[stage] == link for source, dest in crossing)
+    for source, dest in crossing[::3]:
+        tb.random_packet(source, dest, beats=8)
     waited = await adopt_labels(tb, {(stage, link)}, limit=4000)
     tb.log.info(f"frozen receiver on ({stage}, {link}) labelled after {waited} cycles")
     await tb.drain(limit=8000)
