@@ -139,3 +139,42 @@ def test_register_map():
     assert all(address % 4 == 0 and address < 0x1000 for address in addresses)
     assert register_by_name("PARAM").reset == 0x6840
     assert part_command(32, 0x0F) == 0x80000F20
+
+
+def test_scoreboard_reports_in_place_of_delivery():
+    board = Scoreboard(Config())
+    first = board.submit(Packet(0, 1, [1]))
+    second = board.submit(Packet(0, 1, [2]))
+    board.allow_status(first, 5)
+    board.status(0, 5, 1)
+    assert first.reported == 5 and not board.errors
+    board.egress(1, 0, [2], False, False)
+    assert board.drained() and not board.errors
+    # A reported packet may still arrive once, and never twice
+    board.egress(1, 0, [1], False, False)
+    assert board.late_copies == 1 and not board.errors
+    board.egress(1, 0, [1], False, False)
+    assert len(board.errors) == 1
+    assert second.delivered
+
+
+def test_scoreboard_uncertain_pairs():
+    board = Scoreboard(Config())
+    board.uncertain = {(3, 4): (2, 5)}
+    record = board.submit(Packet(3, 4, [7]))
+    other = board.submit(Packet(3, 5, [8]))
+    assert record.status_allowed == {2, 5} and not other.status_allowed
+    board.status(3, 2, 4)
+    assert not board.errors and record.reported == 2
+    board.status(3, 5, 5)
+    assert len(board.errors) == 1
+
+
+def test_scoreboard_error_copies():
+    board = Scoreboard(Config())
+    board.submit(Packet(0, 1, [1]))
+    board.egress(1, 0, [9], False, True)
+    assert len(board.errors) == 1
+    board.allow_error_copies = True
+    board.egress(1, 0, [9], False, True)
+    assert len(board.errors) == 1
