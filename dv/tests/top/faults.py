@@ -145,6 +145,22 @@ class Probe:
         self.running = False
 
 
+def conservation_check(tb, enable):
+    """Credit conservation in the fabric checker; a forced link breaks it on purpose."""
+    try:
+        tb.dut.u_fabric.u_fabric_chk.credit_check_enable.value = int(enable)
+    except AttributeError:
+        tb.log.warning("fabric checker not in this build, so credit conservation is not checked")
+
+
+async def fault_setup(dut, seed):
+    from tb import setup
+
+    tb = await setup(dut, seed)
+    conservation_check(tb, True)
+    return tb
+
+
 class Faults:
     """Fault injection by forcing the fabric's link signals from outside the design."""
 
@@ -165,6 +181,8 @@ class Faults:
             raise TestFailure(f"fabric link signal u_fabric.link_rsp[{level}][{link}] not visible: {missing}")
 
     def _start(self, handle, rewrite, cycles, name):
+        if not self.tampers:
+            conservation_check(self.tb, False)
         tamper = Tamper(self.tb, handle, rewrite, cycles, name)
         self.tampers.append(tamper)
         return tamper

@@ -3,6 +3,7 @@ from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from faults import (
+    fault_setup,
     FLIT_DATA,
     FLIT_HEAD,
     FLIT_TAIL,
@@ -169,7 +170,7 @@ def label_links(*labels):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_stage0_box_fault_automatic(dut):
-    tb = await setup(dut, seed=311)
+    tb = await fault_setup(dut, seed=311)
     faults = Faults(tb)
     await configure(tb, watchdog=FAST_WATCHDOG)
     tb.board.allow_error_copies = True
@@ -215,7 +216,7 @@ async def test_stage0_box_fault_automatic(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_fault_cuts_packet_in_flight(dut):
-    tb = await setup(dut, seed=312)
+    tb = await fault_setup(dut, seed=312)
     faults = Faults(tb)
     await configure(tb, watchdog=FAST_WATCHDOG)
     tb.board.allow_error_copies = True
@@ -252,7 +253,7 @@ async def test_fault_cuts_packet_in_flight(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_multicast_branch_behind_fault(dut):
-    tb = await setup(dut, seed=313)
+    tb = await fault_setup(dut, seed=313)
     faults = Faults(tb)
     tb.board.allow_error_copies = True
     source, base, mask = 0, 8, 0b000111  # members 8 to 15
@@ -287,7 +288,7 @@ async def test_multicast_branch_behind_fault(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_acknowledgment_path_crosses_fault(dut):
-    tb = await setup(dut, seed=314)
+    tb = await fault_setup(dut, seed=314)
     faults = Faults(tb)
     tb.board.allow_error_copies = True
     source, dest, stage = 5, 40, 2
@@ -325,7 +326,7 @@ async def test_acknowledgment_path_crosses_fault(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_criterion_fail_under_traffic(dut):
-    tb = await setup(dut, seed=315)
+    tb = await fault_setup(dut, seed=315)
     faults = Faults(tb)
     tb.board.allow_error_copies = True
     first, second = FAILING_LABELS
@@ -375,7 +376,7 @@ def stream_rate(frames, dest):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_isolated_upsets_no_label(dut):
-    tb = await setup(dut, seed=316)
+    tb = await fault_setup(dut, seed=316)
     faults = Faults(tb)
     tb.board.allow_error_copies = True
     source, dest, stage = 3, 33, 4
@@ -409,7 +410,7 @@ async def test_isolated_upsets_no_label(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_slow_consumer_no_watchdog(dut):
-    tb = await setup(dut, seed=317)
+    tb = await fault_setup(dut, seed=317)
     # With a threshold of one event, a single watchdog expiry would publish a label.
     await configure(tb, threshold=1)
     slow = 20

@@ -1,6 +1,7 @@
 import cocotb
 
 from faults import (
+    fault_setup,
     FLIT_HEAD,
     FLIT_VC,
     Faults,
@@ -12,7 +13,7 @@ from faults import (
     is_valid,
     wait_register,
 )
-from tb import TEST_TIMEOUT_US, setup
+from tb import TEST_TIMEOUT_US
 from uk_model import Label, pair_reachable, path_links
 
 STAGE_M = 6
@@ -72,7 +73,7 @@ async def wait_status(tb, count, limit):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_pc1_resync_four_ahead(dut):
-    tb = await setup(dut, seed=601)
+    tb = await fault_setup(dut, seed=601)
     faults = Faults(tb)
     heads = HeadLog(tb, 0)
     drops = drop_data(faults, 0, data_heads_from(0, 1), count=4)
@@ -102,7 +103,7 @@ async def test_pc1_resync_four_ahead(dut):
 
 
 async def pc2_run(dut, seed, drop_resync):
-    tb = await setup(dut, seed=seed)
+    tb = await fault_setup(dut, seed=seed)
     faults = Faults(tb)
     await configure(tb, watchdog=LONG_WATCHDOG, timeout=200, retry=1)
     heads = HeadLog(tb, 0)
@@ -156,7 +157,7 @@ async def test_pc2_resync_copy_meets_bump(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_pc3_multicast_to_given_up_member(dut):
-    tb = await setup(dut, seed=604)
+    tb = await fault_setup(dut, seed=604)
     faults = Faults(tb)
     await configure(tb, timeout=200, retry=1)
     heads = HeadLog(tb, 0)
@@ -182,7 +183,7 @@ async def test_pc3_multicast_to_given_up_member(dut):
 
 
 async def held_copy_run(dut, seed, bumps):
-    tb = await setup(dut, seed=seed)
+    tb = await fault_setup(dut, seed=seed)
     faults = Faults(tb)
     await configure(tb, watchdog=LONG_WATCHDOG)
     source, member, other, filler = 0, 1, 5, 2
@@ -229,7 +230,7 @@ async def test_pc5_generation_three_bumps(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_pc6_multicast_numbers(dut):
-    tb = await setup(dut, seed=607)
+    tb = await fault_setup(dut, seed=607)
     frames = [tb.random_packet(0, 2 * j, beats=1, tuser=0b000001) for j in range(32)]
     for j in range(16):
         tb.random_packet(0, 4 * j + 2, beats=1)
@@ -244,7 +245,7 @@ async def test_pc6_multicast_numbers(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_pc7_retry_limit_oldest_first(dut):
-    tb = await setup(dut, seed=608)
+    tb = await fault_setup(dut, seed=608)
     faults = Faults(tb)
     await configure(tb, timeout=200, retry=2)
     heads = HeadLog(tb, 0)
@@ -285,7 +286,7 @@ async def test_pc7_retry_limit_oldest_first(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_pc8_state_pipeline_back_to_back(dut):
-    tb = await setup(dut, seed=609)
+    tb = await fault_setup(dut, seed=609)
     heads = HeadLog(tb, 0)
 
     # Back-to-back sends, then two with one idle cycle between

@@ -1,6 +1,7 @@
 import cocotb
 
 from faults import (
+    fault_setup,
     FLIT_DATA,
     Faults,
     UniformLoad,
@@ -12,7 +13,7 @@ from faults import (
     published_labels,
     resume_cycles,
 )
-from tb import TEST_TIMEOUT_US, setup
+from tb import TEST_TIMEOUT_US
 from uk_model import Label
 
 OFFERED_LOAD = 0.60  # flits per port per cycle at the ingress
@@ -22,7 +23,7 @@ STUCK_BIT = FLIT_DATA + 10
 
 
 async def recovery_run(dut, seed, name, inject, expected_links):
-    tb = await setup(dut, seed=seed)
+    tb = await fault_setup(dut, seed=seed)
     tb.board.allow_error_copies = True
     faults = Faults(tb)
     load = UniformLoad(tb, OFFERED_LOAD)
@@ -74,7 +75,7 @@ async def test_recovery_box_fault(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_reset_in_recovery(dut):
-    tb = await setup(dut, seed=503)
+    tb = await fault_setup(dut, seed=503)
     tb.board.allow_error_copies = True
     faults = Faults(tb)
     load = UniformLoad(tb, OFFERED_LOAD)

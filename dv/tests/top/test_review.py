@@ -1,6 +1,7 @@
 import cocotb
 
 from faults import (
+    fault_setup,
     FLIT_DATA,
     Faults,
     LinkCounter,
@@ -108,7 +109,7 @@ async def check_fabric_settled(tb, limit=4000):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr1_stage0_fault_with_slow_consumer(dut):
-    tb = await setup(dut, seed=411)
+    tb = await fault_setup(dut, seed=411)
     box, slow = 7, 14  # port 14 is behind the box that is bypassed
     tb.egress_hold = 1 << slow
     load = UniformLoad(tb, 0.25)
@@ -126,7 +127,7 @@ async def test_cr1_stage0_fault_with_slow_consumer(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr2_stale_copy_after_four_bumps(dut):
-    tb = await setup(dut, seed=412)
+    tb = await fault_setup(dut, seed=412)
     faults = Faults(tb)
     source, member, other = 0, 1, 5
     held_at = 0  # port 0's consumer stops, and worms to it hold stage-1 link 0
@@ -180,7 +181,7 @@ async def test_cr2_stale_copy_after_four_bumps(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr3_clear_labels_under_traffic(dut):
-    tb = await setup(dut, seed=413)
+    tb = await fault_setup(dut, seed=413)
     labels = [Label(stage=3, link=0b001010, box=True), Label(stage=1, link=0b100111), Label(stage=5, link=0b110001)]
     await tb.commit_faults(labels=labels)
     load = UniformLoad(tb, 0.25, beats=(1, 8))
@@ -209,7 +210,7 @@ def event_register(tb, words):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr4_injection_watchdog_counted(dut):
-    tb = await setup(dut, seed=414)
+    tb = await fault_setup(dut, seed=414)
     faults = Faults(tb)
     await configure(tb, watchdog=FAST_WATCHDOG)
     name = event_register(tb, ("INJECT",))
@@ -227,7 +228,7 @@ async def test_cr4_injection_watchdog_counted(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr4_ejection_overflow_counted(dut):
-    tb = await setup(dut, seed=415)
+    tb = await fault_setup(dut, seed=415)
     name = event_register(tb, ("OVERFLOW",))
     before = await tb.read(name)
     port = 27
@@ -258,7 +259,7 @@ async def test_cr4_ejection_overflow_counted(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr6_watchdog_zero_refused(dut):
-    tb = await setup(dut, seed=416)
+    tb = await fault_setup(dut, seed=416)
     await tb.commit_faults(labels=[Label(stage=2, link=17)])
     await tb.write("WATCHDOG_LIMIT", 0)
     # The shadow takes the value, and the commit that would put it in use is refused.
@@ -277,7 +278,7 @@ async def test_cr6_watchdog_zero_refused(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_dr1_enable_stagem_under_traffic(dut):
-    tb = await setup(dut, seed=421)
+    tb = await fault_setup(dut, seed=421)
     tb.tready_probability = 0.7
     for source in range(tb.num_ports):
         for _ in range(3):
@@ -292,7 +293,7 @@ async def test_dr1_enable_stagem_under_traffic(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_dr2_bypass_behind_full_receiver(dut):
-    tb = await setup(dut, seed=422)
+    tb = await fault_setup(dut, seed=422)
     box, port = 1, 2
     tb.egress_hold = 1 << port
     for source in range(0, tb.num_ports, 4):
@@ -309,7 +310,7 @@ async def test_dr2_bypass_behind_full_receiver(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_dr4_fault_beside_waiting_partition_command(dut):
-    tb = await setup(dut, seed=423)
+    tb = await fault_setup(dut, seed=423)
     await tb.set_partitions([0x1F] * 64)
     tb.board.allow_error_copies = True
     faults = Faults(tb)
@@ -343,7 +344,7 @@ async def test_dr4_fault_beside_waiting_partition_command(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_dr5_merge_recomputes_enables(dut):
-    tb = await setup(dut, seed=424)
+    tb = await fault_setup(dut, seed=424)
     await tb.set_partitions([0x1F] * 64)
     await tb.commit_faults(labels=[Label(stage=1, link=2)])
     assert await tb.read("STAGEM_ENABLE") == 0xFFFF
@@ -360,7 +361,7 @@ async def test_dr5_merge_recomputes_enables(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_dr12_frozen_receiver_labelled(dut):
-    tb = await setup(dut, seed=425)
+    tb = await fault_setup(dut, seed=425)
     faults = Faults(tb)
     await configure(tb, watchdog=FAST_WATCHDOG)
     tb.board.allow_error_copies = True
