@@ -64,6 +64,14 @@ def dropped(tampers):
     )
 
 
+async def submitted(tb, *frames):
+    """Wait until the ingress has offered the first beat of each frame, so it has a record."""
+    start = tb.cycle
+    while any(frame.record is None for frame in frames):
+        assert tb.cycle - start <= 500, "cycle watchdog: frames not offered at the ingress"
+        await tb.cycles(1)
+
+
 async def wait_status(tb, count, limit):
     start = tb.cycle
     while len(tb.status_events) < count:
@@ -123,6 +131,7 @@ async def pc2_run(dut, seed, drop_resync):
     drops = drop_data(faults, 0, lambda header, cycle: data_heads_from(0, 1)(header, cycle) and select(header, cycle))
     packet_a = tb.random_packet(0, 1, beats=2)
     packet_b = tb.random_packet(0, 1, beats=2)
+    await submitted(tb, packet_a)
     tb.board.allow_status(packet_a.record, 4)
     if not drop_resync:
         start = tb.cycle
@@ -163,6 +172,7 @@ async def test_pc3_multicast_to_given_up_member(dut):
     heads = HeadLog(tb, 0)
     acks = faults.drop_worms(STAGE_M, 3, acks_from(3, 0), vc=1)
     first = tb.random_packet(0, 1, beats=3, tuser=0b000010)
+    await submitted(tb, first)
     tb.board.allow_status(first.record, 4)
     await wait_status(tb, 1, limit=3000)
     acks.stop()
@@ -262,6 +272,7 @@ async def test_pc7_retry_limit_oldest_first(dut):
     drops = drop_data(faults, 0, select)
     ack = faults.drop_worms(STAGE_M, 1, acks_from(1, 0), count=1, vc=1)
     packet_a, packet_b, packet_c = (tb.random_packet(0, 1, beats=2) for _ in range(3))
+    await submitted(tb, packet_a, packet_b, packet_c)
     tb.board.allow_status(packet_b.record, 4)
     tb.board.allow_status(packet_c.record, 4)
     await wait_status(tb, 2, limit=6000)
