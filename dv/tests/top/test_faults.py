@@ -183,7 +183,7 @@ async def test_stage0_box_fault_automatic(dut):
 
     # Both outputs of stage-0 box 5 go dead until the fabric has taken the box out of the path.
     dead = faults.dead_box(0, box)
-    bypass, waited = await wait_register(tb, "STAGE0_BYPASS", lambda value: value >> box & 1, limit=6000)
+    bypass, waited = await wait_register(tb, "STAGE0_BYPASS", lambda value: value >> box & 1, limit=2500)
     await wait_register(tb, "STAGE0_ACTIVE", lambda value: not value >> box & 1, limit=3000)
     for tamper in dead:
         await tamper.finish()
@@ -240,11 +240,11 @@ async def test_fault_cuts_packet_in_flight(dut):
     for other in range(tb.num_ports):
         if other != source:
             tb.random_packet(other, tb.random.randrange(tb.num_ports), beats=8)
-    waited = await adopt_labels(tb, label_links(Label(stage, link)), limit=6000)
+    waited = await adopt_labels(tb, label_links(Label(stage, link)), limit=2500)
     assert cut["head"] is not None and cut["flits"] == 3, "the worm was not cut in flight"
     tb.log.info(f"link ({stage}, {link}) labelled {waited} cycles after the cut at cycle {cut['head']}")
     follow = tb.random_packet(source, dest, beats=16)
-    await tb.drain(limit=8000)
+    await tb.drain(limit=2500)
     tamper.stop()
     assert dest in first.record.delivered and dest in follow.record.delivered
     assert select_path(tb.config, source, dest) == SECONDARY
@@ -264,7 +264,7 @@ async def test_multicast_branch_behind_fault(dut):
         tb.random_packet(source, base, beats=8, tuser=mask)
     for other in range(2, 64, 8):
         tb.random_packet(other, 12 + (other >> 3 & 1), beats=8)
-    await adopt_labels(tb, label_links(Label(stage, link)), limit=6000)
+    await adopt_labels(tb, label_links(Label(stage, link)), limit=2500)
     assert unicast_copy_members(tb.config, source, base, mask) == {12, 13}
 
     # Behind the label, members 12 and 13 get unicast copies through stage-1 link 13.
@@ -297,7 +297,7 @@ async def test_acknowledgment_path_crosses_fault(dut):
     stuck = faults.stuck_bit(stage, link, STUCK_BIT, 1)
     for _ in range(12):
         tb.random_packet(source, dest, beats=4)
-    await adopt_labels(tb, label_links(Label(stage, link)), limit=8000)
+    await adopt_labels(tb, label_links(Label(stage, link)), limit=2500)
     assert select_path(tb.config, source, dest) == PRIMARY
     assert select_path(tb.config, dest, source) == SECONDARY
 
@@ -316,7 +316,7 @@ async def test_acknowledgment_path_crosses_fault(dut):
     probe = Probe(tb, {(6, source): tb.link_flit(6, source), (6, dest ^ 1): tb.link_flit(6, dest ^ 1)}, watch)
     for _ in range(8):
         tb.random_packet(source, dest, beats=4)
-    await tb.drain(limit=8000)
+    await tb.drain(limit=2500)
     probe.stop()
     stuck.stop()
     assert heads["data"] and set(heads["data"]) == {0}, f"data heads' path bits {heads['data']}"
@@ -348,7 +348,7 @@ async def test_criterion_fail_under_traffic(dut):
     tb.board.uncertain = {pair: (2, 5) for pair in cut}
     dropped = tb.board.allow_status_for_pairs(cut, 2, 5)
     stuck = faults.stuck_bit(second.stage, second.link, STUCK_BIT, 1)
-    labels, waited = await wait_labels(tb, label_links(first, second), limit=8000)
+    labels, waited = await wait_labels(tb, label_links(first, second), limit=2500)
     stuck.stop()
     tb.config.labels = labels
     tb.board.uncertain = {}
@@ -394,7 +394,7 @@ async def test_isolated_upsets_no_label(dut):
         for _ in range(6):
             tb.random_packet(source, dest, beats=16)
             tb.random_packet(dest, source, beats=2)
-        await tb.drain(limit=6000)
+        await tb.drain(limit=2500)
         assert tamper.changed == 1, f"{name} upset not injected"
         # One idle watchdog period lets a lost credit come home.
         await tb.cycles(600)
@@ -421,7 +421,7 @@ async def test_slow_consumer_no_watchdog(dut):
     await tb.cycles(3000)
     await check_no_labels(tb, "while port 20 holds tready low")
     tb.egress_hold = 0
-    await tb.drain(limit=8000)
+    await tb.drain(limit=2500)
     await check_no_labels(tb, "after the slow consumer")
     tb.check()
     assert not tb.status_events

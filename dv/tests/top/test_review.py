@@ -170,7 +170,7 @@ async def test_cr2_stale_copy_after_four_bumps(dut):
     for _ in range(6):
         tb.random_packet(16, 50, beats=4)
     tb.board.allow_error_copies = True
-    labels, _ = await wait_labels(tb, covered_links([first, third], 6), limit=6000)
+    labels, _ = await wait_labels(tb, covered_links([first, third], 6), limit=2500)
     stuck.stop()
     tb.config.labels = labels
 
