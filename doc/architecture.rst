@@ -96,16 +96,37 @@ lie in different partitions is forced straight, and its firewall drops any head 
 to cross. The two halves of a forced box share no FIFO, arbiter or counter, so a
 partition's timing does not depend on any other partition's traffic.
 
+``uk_part_ctl`` changes the partitions of one region under traffic. It holds the
+region's ingress at packet boundaries, waits until the region's ports and the fabric are
+empty, switches the masks and the forced bits of the boxes inside the region in one
+cycle, and keeps the hold while the fault manager republishes the region's enables and
+generations. The fabric's drain bit lags by four cycles, so the ports must be idle over
+the whole lag. A fault label in the waiting region aborts the command, so the fault
+manager never waits on a drain, and a programmable timeout ends a command that cannot
+drain. Ports outside the region are never held and no box with a link outside the region
+changes, which keeps the other partitions cycle-identical. The switch also waits until the
+region holds no multicast token, so a merged partition never starts with two holders.
+Its details are in the partition control note.
+
 Faults
 ======
 
-Parity errors, misroutes and credit-watchdog expiries are counted per link. The fault
-manager turns them, or software's entries, into labels (up to eight), marks the labelled
-links dead so that their senders purge and their receivers close open worms, evaluates the
-criterion pairwise, enables the stage-m boxes of the affected partition, and bumps that
-partition's generation. Sources then resend everything outstanding on their new paths. A
-faulty stage-m box is bypassed, and a faulty stage-0 box (or its output links) is
-bypassed with stage m taking over bit 0.
+Parity errors, misroutes, credit-watchdog expiries and FIFO overflows are counted per
+link in leaky counters, so isolated upsets never make a label. The fault manager turns a
+link that reaches the threshold, or software's entries, into labels (up to eight). Both
+outputs of one box become one box label, a stage-m box found this way is bypassed, and a
+stage-0 box whose output link or both input links fail is bypassed with stage m taking
+over bit 0. A ninth label is not held. Its link is purged and an overflow is raised.
+Injection and ejection links are counted too, but they belong to the port and only
+report a status bit.
+
+Each change goes out in two steps. First the dead-link marks, so that senders purge and
+receivers close open worms, and the stage-m enables that the affected partition now
+needs. Once the fabric has switched those boxes in, the labels, bypasses and the
+partition's new generation follow in one cycle, and sources resend everything outstanding
+on their new paths. A bump waits while a head of the partition's previous generation is
+still held anywhere, so the 2-bit generation never wraps onto a live copy. The criterion
+is evaluated pairwise on every published change.
 
 End-to-end protocol
 ===================
