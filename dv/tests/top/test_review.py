@@ -161,7 +161,9 @@ async def test_cr2_stale_copy_after_four_bumps(dut):
     await tb.cycles(200)
     assert member in unicast.record.delivered
 
-    # Bumps 2 and 3 by software, bump 4 by an automatic label.
+    # Bumps 2 and 3 by software and bump 4 by an automatic label, all while the stale copy is
+    # held. A bump may wait until no head of the previous generation is held.
+    tb.board.allow_error_copies = True
     await commit_quietly(tb, labels=[first, second])
     await tb.cycles(100)
     await commit_quietly(tb, labels=[first])
@@ -169,13 +171,13 @@ async def test_cr2_stale_copy_after_four_bumps(dut):
     stuck = faults.stuck_bit(third.stage, third.link, STUCK_BIT, 1)
     for _ in range(6):
         tb.random_packet(16, 50, beats=4)
-    tb.board.allow_error_copies = True
-    labels, _ = await wait_labels(tb, covered_links([first, third], 6), limit=2500)
-    stuck.stop()
-    tb.config.labels = labels
+    await tb.cycles(800)
 
     # The stale tree copy leaves when port 0's consumer starts again.
     tb.egress_hold = 0
+    labels, _ = await wait_labels(tb, covered_links([first, third], 6), limit=2500)
+    stuck.stop()
+    tb.config.labels = labels
     last = tb.random_packet(source, member, beats=3)
     await tb.drain(limit=8000)
     assert member in last.record.delivered
