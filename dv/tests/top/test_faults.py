@@ -386,7 +386,8 @@ async def test_isolated_upsets_no_label(dut):
         ("data bit", lambda: faults.flip_flits(stage, link, 1 << (FLIT_DATA + 9), select=body)),
         ("vc bit", lambda: faults.flip_flits(stage, link, 1 << FLIT_VC, select=body)),
         ("tail bit", lambda: faults.flip_flits(stage, link, 1 << FLIT_TAIL, select=body)),
-        ("data credit", lambda: faults.drop_credits(stage, link, vc=0)),
+        # One lost data credit would not show in the rate, because three cover the round trip.
+        ("two data credits", lambda: faults.drop_credits(stage, link, vc=0, count=2)),
         ("acknowledgment credit", lambda: faults.drop_credits(stage, link, vc=1)),
     ]
     for name, start in upsets:
@@ -395,7 +396,7 @@ async def test_isolated_upsets_no_label(dut):
             tb.random_packet(source, dest, beats=16)
             tb.random_packet(dest, source, beats=2)
         await tb.drain(limit=2500)
-        assert tamper.changed == 1, f"{name} upset not injected"
+        assert tamper.changed == (2 if name.startswith("two") else 1), f"{name} upset not injected"
         # One idle watchdog period lets a lost credit come home.
         await tb.cycles(600)
         await check_no_labels(tb, f"after the {name} upset")
