@@ -337,8 +337,19 @@ class Faults:
 
     # BOXES
     def dead_box(self, stage, box, cycles=None):
-        """Both output links of a box carry nothing, as when its crossbar has failed."""
-        return [self.dead_link(stage, link, cycles) for link in box_output_links(stage, box, self.m)]
+        """Both output links of a box carry nothing, as when its crossbar has failed.
+
+        An aborted tail still passes, because at a stage-0 bypass the fabric itself drives
+        one onto the ejection link, behind the box.
+        """
+
+        def rewrite(value, cycle):
+            return None if is_poisoned_tail(value) else 0
+
+        return [
+            self._start(self.flit_handle(stage, link), rewrite, cycles, f"dead box {stage}/{link}")
+            for link in box_output_links(stage, box, self.m)
+        ]
 
     def stuck_box(self, stage, box, position=FLIT_DATA + 7, level_value=1, cycles=None):
         """A data bit stuck in a box's crossbar, seen on both of its output links."""
