@@ -151,15 +151,12 @@ async def test_cr2_stale_copy_after_four_bumps(dut):
     assert other in multicast.record.delivered, "the branch to port 5 did not arrive"
     assert member not in multicast.record.delivered, "the copy to port 1 was not held"
 
-    # Bump 1 moves pair 0 to 1 to its secondary path, where port 1 takes a fresh copy.
-    # Stage-m boxes of the fillers' ports switch only when their worms have left.
+    # Bump 1 moves pair 0 to 1 to its secondary path. Its labels wait until the stage-m boxes
+    # of the fillers' ports have switched, which is after their consumer starts again.
     await commit_quietly(tb, labels=[first])
-    await wait_register(tb, "STAGEM_ACTIVE", lambda value: value & 1, limit=1000)
     await tb.cycles(300)
-    assert member in multicast.record.delivered, "no fresh copy on the secondary path"
     unicast = tb.random_packet(source, member, beats=3)
     await tb.cycles(200)
-    assert member in unicast.record.delivered
 
     # Bumps 2 and 3 by software and bump 4 by an automatic label, all while the stale copy is
     # held. A bump may wait until no head of the previous generation is held.
@@ -180,7 +177,8 @@ async def test_cr2_stale_copy_after_four_bumps(dut):
     tb.config.labels = labels
     last = tb.random_packet(source, member, beats=3)
     await tb.drain(limit=8000)
-    assert member in last.record.delivered
+    assert set(multicast.record.delivered) == {member, other}
+    assert member in unicast.record.delivered and member in last.record.delivered
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
