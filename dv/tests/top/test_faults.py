@@ -379,6 +379,8 @@ async def test_isolated_upsets_no_label(dut):
     tb = await fault_setup(dut, seed=316)
     faults = Faults(tb)
     tb.board.allow_error_copies = True
+    # Upsets are isolated when each one's events leak away before the next upset comes.
+    await configure(tb, leak=128)
     source, dest, stage = 3, 33, 4
     link = path_links(source, dest, 6)[stage]
     body = lambda value: is_valid(value) and not bit(value, FLIT_HEAD) and not bit(value, FLIT_TAIL)  # noqa: E731
