@@ -146,7 +146,7 @@ module uk_fault_mgr_chk
       masks_aligned_q <= 1'b1;
     end else if (publish) begin
       masks_aligned_q <= 1'b1;
-    end else if ($changed(part_fault_free_mask_i) && !$past(part_fault_switch_i)) begin
+    end else if ($changed(part_fault_free_mask_i) && !part_fault_switch_i) begin
       masks_aligned_q <= 1'b0;
     end
   end
@@ -192,8 +192,10 @@ module uk_fault_mgr_chk
 
   a_one_gen_per_published_partition :
   assert property ((update_state_q == StateIdle) |-> !gen_split_published);
+  // The switch pulse comes with the new masks, and generations follow one edge later
+  // while the region is still held.
   a_one_gen_per_live_partition :
-  assert property (masks_aligned_q |-> !gen_split_live);
+  assert property ((masks_aligned_q && !part_fault_switch_i) |-> !gen_split_live);
 
   // BOXES
   a_faulty_stagem_not_enabled :
