@@ -244,8 +244,9 @@ module uk_ni_rx
   logic data_crc_good;
   logic packet_error;
   logic egress_last;
-  logic egress_valid;
-  logic egress_fire;
+  logic egress_valid;  // beat offered by the hold register
+  logic egress_fire;  // beat moves into the output register
+  logic out_ready;
   logic close_fire;
   logic close_good;
   logic head_fire;
@@ -262,7 +263,7 @@ module uk_ni_rx
   assign egress_last = data_is_tail || data_is_head;
   assign egress_valid = (state_q == RxDeliver) && hold_valid_q &&
       (data_is_payload || (egress_last && !ack_queue_full));
-  assign egress_fire = egress_valid && tile_rx_tready_i;
+  assign egress_fire = egress_valid && out_ready;
 
   always_comb begin
     state_d = state_q;
@@ -395,14 +396,47 @@ module uk_ni_rx
     end
   end
 
-  // EGRESS
-  assign rx_tile_tvalid_o = egress_valid;
-  assign rx_tile_tdata_o = hold_data_q;
-  assign rx_tile_tlast_o = egress_valid && egress_last;
-  assign rx_tile_tid_o = packet_source_q;
-  assign rx_tile_tuser_o = {
-    packet_space_q == SPACE_MULTICAST, egress_valid && egress_last && packet_error
-  };
+  // EGRESS REGISTER
+  // Every egress output comes from this register, so the tile sees no FIFO read or CRC
+  // compare in its input budget. It costs one cycle of latency and no throughput.
+  logic                 out_valid_q;
+  logic [DataWidth-1:0] out_data_q;
+  logic                 out_last_q;
+  logic                 out_error_q;
+  logic                 out_mcast_q;
+  logic [AddrWidth-1:0] out_tid_q;
+
+  assign out_ready = !out_valid_q || tile_rx_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_ready) begin
+      out_valid_q <= egress_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_data_q  <= '0;
+      out_last_q  <= 1'b0;
+      out_error_q <= 1'b0;
+      out_mcast_q <= 1'b0;
+      out_tid_q   <= '0;
+    end else if (egress_fire) begin
+      out_data_q  <= hold_data_q;
+      out_last_q  <= egress_last;
+      out_error_q <= egress_last && packet_error;
+      out_mcast_q <= (packet_space_q == SPACE_MULTICAST);
+      out_tid_q   <= packet_source_q;
+    end
+  end
+
+  assign rx_tile_tvalid_o = out_valid_q;
+  assign rx_tile_tdata_o  = out_data_q;
+  assign rx_tile_tlast_o  = out_valid_q && out_last_q;
+  assign rx_tile_tid_o    = out_tid_q;
+  assign rx_tile_tuser_o  = {out_mcast_q, out_valid_q && out_error_q};
 
   // ORDER UPDATE
   // The order state moves only for a packet delivered whole with a good CRC.
@@ -551,7 +585,7 @@ module uk_ni_rx
       event_q.parity <= link_parity_event;
       event_q.misroute <= misroute_out;
       event_q.watchdog <= 1'b0;
-      event_q.overflow <= 1'b0;
+      event_q.overflow <= data_overflow || ack_overflow;
       misroute_pending_q <= misroute_pending_d;
     end
   end
@@ -575,18 +609,58 @@ module uk_ni_rx
   end
 
   assign rx_part_mcast_present_o = (mcast_entries_q != '0) ||
-      ((state_q != RxIdle) && (packet_space_q == SPACE_MULTICAST));
-  assign rx_part_idle_o = ack_queue_empty && data_empty && ack_empty && (state_q == RxIdle);
+      ((state_q != RxIdle) && (packet_space_q == SPACE_MULTICAST)) ||
+      (out_valid_q && out_mcast_q);
+  assign rx_part_idle_o = ack_queue_empty && data_empty && ack_empty && (state_q == RxIdle) &&
+      !out_valid_q;
+
+  // PREVIOUS-GENERATION HEADS
+  // Heads waiting in each FIFO are counted per generation field. A data head leaves only
+  // through its header check and an acknowledgment only through the hand-over to the tx,
+  // so a count falls exactly when its head has been checked.
+  localparam int unsigned NumGens = 1 << GenWidth;
+
+  logic [NumGens-1:0][DataCountWidth-1:0] stale_data_count_q;
+  logic [NumGens-1:0][ AckCountWidth-1:0] stale_ack_count_q;
+  logic [ GenWidth-1:0]                   stale_gen;
+  logic                                   stale_data_push;
+  logic                                   stale_ack_push;
+  logic                                   stale_ack_pop;
+
+  assign stale_data_push = link_data_push && !data_overflow && fabric_rx_flit_i.head;
+  assign stale_ack_push  = link_ack_push && !ack_overflow && fabric_rx_flit_i.head;
+  assign stale_ack_pop   = ack_head_valid && ack_head.head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_data_count_q <= '0;
+      stale_ack_count_q  <= '0;
+    end else begin
+      for (int unsigned gen = 0; gen < NumGens; gen++) begin
+        if ((stale_data_push && (link_header.gen == GenWidth'(gen))) !=
+            (head_fire && (head_header.gen == GenWidth'(gen)))) begin
+          stale_data_count_q[gen] <= (stale_data_push && (link_header.gen == GenWidth'(gen))) ?
+              stale_data_count_q[gen] + 1'b1 : stale_data_count_q[gen] - 1'b1;
+        end
+        if ((stale_ack_push && (link_header.gen == GenWidth'(gen))) !=
+            (stale_ack_pop && (ack_header.gen == GenWidth'(gen)))) begin
+          stale_ack_count_q[gen] <= (stale_ack_push && (link_header.gen == GenWidth'(gen))) ?
+              stale_ack_count_q[gen] + 1'b1 : stale_ack_count_q[gen] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign stale_gen = fault_rx_gen_i - 1'b1;
+  assign rx_fault_stale_o = (stale_data_count_q[stale_gen] != '0) ||
+      (stale_ack_count_q[stale_gen] != '0);
 
   // UNUSED
-  // The receiver has no overflow event port, so a flit that arrives at a full FIFO is only
-  // dropped. Path, retransmit and resync bits that no check reads, the multicast tag of
-  // the acknowledgment VC and the FIFO counts are left to the bound checker.
+  // Path, retransmit and resync bits that no check reads, the multicast tag of the
+  // acknowledgment VC and the FIFO counts are left to the bound checker.
   logic unused_status;
-  assign unused_status = ^{data_overflow, ack_overflow, data_count, ack_count, ack_queue_overflow,
-                           ack_queue_credit, ack_head.mcast, link_header, head_header.path,
-                           head_header.retransmit, ack_header.path, ack_header.resync};
-
-  assign rx_fault_stale_o = 1'b0;
+  assign unused_status = ^{data_count, ack_count, ack_queue_overflow, ack_queue_credit,
+                           ack_head.mcast, link_header, head_header.path, head_header.retransmit,
+                           ack_header.path, ack_header.resync};
 
 endmodule

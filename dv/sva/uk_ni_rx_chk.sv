@@ -26,9 +26,11 @@ module uk_ni_rx_chk
     input uk_ack_req_t rx_tx_ack_req_o,
     input logic        tx_rx_ack_req_ready_i,
 
-    input logic           rx_part_idle_o,
-    input logic           rx_part_mcast_present_o,
-    input uk_link_event_t rx_fault_event_o,
+    input logic                  rx_part_idle_o,
+    input logic                  rx_part_mcast_present_o,
+    input logic [  GenWidth-1:0] fault_rx_gen_i,
+    input uk_link_event_t        rx_fault_event_o,
+    input logic                  rx_fault_stale_o,
 
     // INTERNAL
     input logic [                1:0] state_q,
@@ -39,7 +41,13 @@ module uk_ni_rx_chk
     input logic                       ack_queue_overflow,
     input logic                       ack_queue_full,
     input logic                       head_fire,
-    input logic                       close_fire
+    input logic                       close_fire,
+    input logic                       data_pop,
+    input logic                       ack_head_valid,
+    input logic                       egress_valid,
+    input logic                       egress_fire,
+    input logic [      DataWidth-1:0] hold_data_q,
+    input logic [      AddrWidth-1:0] packet_source_q
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -92,9 +100,9 @@ module uk_ni_rx_chk
   logic [      AddrWidth-1:0] packet_tid_q;
   logic                       packet_mcast_q;
   logic [PacketBeatWidth-1:0] packet_beats_q;
-  logic                       egress_fire;
+  logic                       tile_fire;
 
-  assign egress_fire = rx_tile_tvalid_o && tile_rx_tready_i;
+  assign tile_fire = rx_tile_tvalid_o && tile_rx_tready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,7 +110,7 @@ module uk_ni_rx_chk
       packet_tid_q   <= '0;
       packet_mcast_q <= 1'b0;
       packet_beats_q <= '0;
-    end else if (egress_fire) begin
+    end else if (tile_fire) begin
       packet_open_q  <= !rx_tile_tlast_o;
       packet_tid_q   <= rx_tile_tid_o;
       packet_mcast_q <= rx_tile_tuser_o[1];
@@ -117,11 +125,29 @@ module uk_ni_rx_chk
   assert property (packet_open_q && rx_tile_tvalid_o |->
       rx_tile_tid_o == packet_tid_q && rx_tile_tuser_o[1] == packet_mcast_q);
 
+  // A packet that has started at the tile is either waiting in the egress register or
+  // has its next word in the hold register.
   a_open_packet_delivering :
-  assert property (packet_open_q |-> state_q == StateDeliver && hold_valid_q);
+  assert property (packet_open_q |-> rx_tile_tvalid_o || (state_q == StateDeliver && hold_valid_q));
 
   a_beat_only_when_delivering :
-  assert property (rx_tile_tvalid_o |-> state_q == StateDeliver && hold_valid_q);
+  assert property (egress_valid |-> state_q == StateDeliver && hold_valid_q);
+
+  // EGRESS REGISTER
+  // The beat taken from the hold register is presented whole in the next cycle, so tdata
+  // and tid stay aligned with tvalid, tlast and tuser.
+  a_egress_from_register :
+  assert property (egress_fire |=> rx_tile_tvalid_o && rx_tile_tdata_o == $past(
+      hold_data_q
+  ) && rx_tile_tid_o == $past(
+      packet_source_q
+  ));
+
+  a_egress_register_holds :
+  assert property (rx_tile_tvalid_o && !tile_rx_tready_i |-> !egress_fire);
+
+  a_egress_refills :
+  assert property (!egress_fire && (tile_fire || !rx_tile_tvalid_o) |=> !rx_tile_tvalid_o);
 
   // A packet longer than the specification's limit must end with the error flag.
   a_overlength_flagged :
@@ -212,6 +238,82 @@ module uk_ni_rx_chk
 
   a_no_watchdog_event :
   assert property (!rx_fault_event_o.watchdog);
+
+  // One overflow pulse for every flit that found its FIFO full.
+  a_overflow_event :
+  assert property (rx_fault_event_o.overflow == $past(
+      fabric_rx_flit_i.valid && link_frame_ok &&
+      ((fabric_rx_flit_i.vc == 1'(VcData)) ? (data_count == DataCountWidth'(DataFifoDepth)) :
+                                             (ack_count == AckCountWidth'(AckFifoDepth)))
+  ));
+
+  // PREVIOUS-GENERATION HEADS
+  // Shadow copies of both FIFOs keep the head bit and generation field of every entry.
+  localparam int unsigned DataPtrWidth = $clog2(DataFifoDepth);
+  localparam int unsigned AckPtrWidth = $clog2(AckFifoDepth);
+
+  logic [DataFifoDepth-1:0]               shadow_data_head_q;
+  logic [DataFifoDepth-1:0][GenWidth-1:0] shadow_data_gen_q;
+  logic [ DataPtrWidth-1:0]               shadow_data_read_q;
+  logic [ DataPtrWidth-1:0]               shadow_data_write_q;
+  logic [ AckFifoDepth-1:0]               shadow_ack_head_q;
+  logic [ AckFifoDepth-1:0][GenWidth-1:0] shadow_ack_gen_q;
+  logic [  AckPtrWidth-1:0]               shadow_ack_read_q;
+  logic [  AckPtrWidth-1:0]               shadow_ack_write_q;
+  logic                                   shadow_stale;
+  logic [     GenWidth-1:0]               previous_gen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_data_head_q  <= '0;
+      shadow_data_gen_q   <= '0;
+      shadow_data_read_q  <= '0;
+      shadow_data_write_q <= '0;
+      shadow_ack_head_q   <= '0;
+      shadow_ack_gen_q    <= '0;
+      shadow_ack_read_q   <= '0;
+      shadow_ack_write_q  <= '0;
+    end else begin
+      if (data_pop && data_count != '0) begin
+        shadow_data_head_q[shadow_data_read_q] <= 1'b0;
+        shadow_data_read_q <= shadow_data_read_q + 1'b1;
+      end
+      if (data_accept) begin
+        shadow_data_head_q[shadow_data_write_q] <= fabric_rx_flit_i.head;
+        shadow_data_gen_q[shadow_data_write_q]  <= fabric_rx_flit_i.data[GenWidth-1:0];
+        shadow_data_write_q <= shadow_data_write_q + 1'b1;
+      end
+      if (ack_head_valid) begin
+        shadow_ack_head_q[shadow_ack_read_q] <= 1'b0;
+        shadow_ack_read_q <= shadow_ack_read_q + 1'b1;
+      end
+      if (ack_accept) begin
+        shadow_ack_head_q[shadow_ack_write_q] <= fabric_rx_flit_i.head;
+        shadow_ack_gen_q[shadow_ack_write_q]  <= fabric_rx_flit_i.data[GenWidth-1:0];
+        shadow_ack_write_q <= shadow_ack_write_q + 1'b1;
+      end
+    end
+  end
+
+  assign previous_gen = fault_rx_gen_i - 1'b1;
+
+  always_comb begin
+    shadow_stale = 1'b0;
+    for (int entry = 0; entry < int'(DataFifoDepth); entry++) begin
+      shadow_stale |= shadow_data_head_q[entry] && (shadow_data_gen_q[entry] == previous_gen);
+    end
+    for (int entry = 0; entry < int'(AckFifoDepth); entry++) begin
+      shadow_stale |= shadow_ack_head_q[entry] && (shadow_ack_gen_q[entry] == previous_gen);
+    end
+  end
+
+  a_stale_matches :
+  assert property (rx_fault_stale_o == shadow_stale);
+
+  c_stale :
+  cover property (rx_fault_stale_o);
+  c_overflow :
+  cover property (rx_fault_event_o.overflow);
 
   a_idle_means_quiet :
   assert property (rx_part_idle_o |-> !rx_tile_tvalid_o && !rx_tx_ack_req_valid_o);

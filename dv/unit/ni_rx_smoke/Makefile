@@ -1,7 +1,7 @@
 # Smoke tests of uk_ni_rx in Verilator with the bound checker: make -C dv/unit/ni_rx_smoke
 REPO := $(abspath ../../..)
-NI_RX_PORTS ?= 8
-NI_RX_INDEX ?= 5
+NI_RX_PORTS ?= 64
+NI_RX_INDEX ?= 37
 export NI_RX_PORTS NI_RX_INDEX
 
 TOPLEVEL_LANG = verilog

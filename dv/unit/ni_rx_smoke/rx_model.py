@@ -105,6 +105,7 @@ class RxModel:
     ack_rcvs: list = field(default_factory=list)
     parity_events: int = 0
     misroute_events: int = 0
+    overflow_events: int = 0
     state: str = "idle"
     words: list = field(default_factory=list)
     poisoned: bool = False

@@ -17,12 +17,12 @@ from rx_model import (
     packet_crc,
 )
 
-NUM_PORTS = int(os.environ.get("NI_RX_PORTS", "8"))
-OWN = int(os.environ.get("NI_RX_INDEX", "5"))
+NUM_PORTS = int(os.environ.get("NI_RX_PORTS", "64"))
+OWN = int(os.environ.get("NI_RX_INDEX", "37"))
 OWN_GEN = 2
 DEPTH = {DATA_VC: 4, ACK_VC: 2}
 WATCHDOG_CYCLES = 20000
-LATENCY_LIMIT = 3
+LATENCY_LIMIT = 4  # three cycles to the hold register, one through the egress register
 
 
 # STIMULUS
@@ -145,6 +145,7 @@ class Bench:
         self.ack_rcvs = []
         self.parity_events = 0
         self.misroute_events = 0
+        self.overflow_events = 0
         self.cycle = 0
         self.blocked_seen = False
         self.tready_rate = 1.0
@@ -180,6 +181,7 @@ class Bench:
         self.egress, self.beats, self.ack_reqs, self.ack_rcvs = [], [], [], []
         self.parity_events = 0
         self.misroute_events = 0
+        self.overflow_events = 0
 
     def choose(self, queues):
         if self.rng.random() < self.gap_rate:
@@ -195,10 +197,12 @@ class Bench:
             self.credits[vc] -= 1
         return flit
 
-    async def step(self, flit):
+    async def step(self, flit, gen=None):
         dut = self.dut
         await RisingEdge(dut.clk_i)
         self.cycle += 1
+        if gen is not None:
+            dut.fault_rx_gen_i.value = gen
         # The first flit after a reset goes out in the cycle that releases it.
         if self.release_reset:
             dut.rst_ni.value = 1
@@ -237,9 +241,11 @@ class Bench:
         for vc in (DATA_VC, ACK_VC):
             assert self.credits[vc] <= DEPTH[vc], f"credit counter of VC {vc} above depth"
         event = int(dut.rx_fault_event_o.value)
-        self.parity_events += (event >> 2) & 1
-        self.misroute_events += (event >> 1) & 1
-        assert (event & 1) == 0, "receiver raised a watchdog event"
+        # uk_link_event_t, MSB first: parity, misroute, watchdog, overflow
+        self.parity_events += (event >> 3) & 1
+        self.misroute_events += (event >> 2) & 1
+        assert (event >> 1) & 1 == 0, "receiver raised a watchdog event"
+        self.overflow_events += event & 1
         if int(dut.rx_tile_tvalid_o.value):
             if self.first_valid_cycle is None:
                 self.first_valid_cycle = self.cycle
@@ -297,6 +303,8 @@ class Bench:
             f"{self.misroute_events} misroute events, model {model.misroute_events}")
         assert int(self.dut.rx_part_mcast_present_o.value) == 0
         assert self.credits == DEPTH, f"credits not home: {self.credits}"
+        assert self.overflow_events == model.overflow_events, (
+            f"{self.overflow_events} overflow events, model {model.overflow_events}")
 
 
 def new_model():
@@ -326,7 +334,7 @@ def random_traffic(stimulus, packets, error_rate):
 # TESTS
 @cocotb.test()
 async def zero_load_latency(dut):
-    """A lone packet shows its first egress beat within three cycles of the head."""
+    """A lone packet shows its first egress beat within four cycles of the head."""
     rng = random.Random(1)
     bench = Bench(dut, rng)
     await bench.start()
@@ -497,3 +505,133 @@ async def acknowledgment_two_bit_error(dut):
     await bench.run(stimulus)
     bench.compare(model)
     assert len(model.ack_rcvs) == 3, f"model kept {len(model.ack_rcvs)} acknowledgments"
+
+
+@cocotb.test()
+async def overflow_at_full_fifo(dut):
+    """Flits sent past the credits into a full data FIFO each give one overflow pulse."""
+    rng = random.Random(71)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.tready_rate = 0.0
+    model = new_model()
+    scratch = Stimulus(rng, new_model(), errors=False)
+    scratch.packet(length=12, space=0, source=9)
+    flits = list(scratch.data)
+
+    # Send within the credits until the stalled receiver has returned none for a while.
+    quiet = 0
+    sent = 0
+    while quiet < 12:
+        flit = None
+        if bench.credits[DATA_VC] > 0:
+            flit = flits[sent]
+            bench.credits[DATA_VC] -= 1
+            model.arrive(flit)
+            sent += 1
+            quiet = 0
+        else:
+            quiet += 1
+        await bench.step(flit)
+    assert bench.overflow_events == 0
+
+    # Every flit from here on finds the FIFO full and is dropped.
+    dropped = 3
+    pulses = []
+    for index in range(dropped):
+        await bench.step(flits[sent + index])
+        pulses.append(bench.overflow_events)
+    await bench.step(None)
+    pulses.append(bench.overflow_events)
+    await bench.step(None)
+    # The pulse follows the flit by one cycle, one pulse per dropped flit.
+    assert pulses == [0, 1, 2, 3], f"overflow pulses {pulses}"
+    assert bench.overflow_events == dropped
+    model.overflow_events = dropped
+
+    # The rest of the packet arrives after the drops, so it closes with a CRC error.
+    stimulus = Stimulus(rng, model, errors=False)
+    for flit in flits[sent + dropped:]:
+        stimulus.emit(flit, stimulus.data)
+    bench.tready_rate = 1.0
+    await bench.run(stimulus)
+    bench.compare(model)
+    assert model.egress and model.egress[-1][3], "the cut packet must end with the error flag"
+
+
+@cocotb.test()
+async def previous_generation_presence(dut):
+    """The stale output follows heads of generation gen - 1 waiting in either FIFO."""
+    rng = random.Random(81)
+    bench = Bench(dut, rng)
+    await bench.start()
+    bench.tready_rate = 0.0
+    model = new_model()
+    stimulus = Stimulus(rng, model, errors=False)
+    previous = (OWN_GEN - 1) % 4
+
+    def stale():
+        return int(dut.rx_fault_stale_o.value)
+
+    # One short packet of the current generation stalls at the egress with its tail in
+    # the FIFO, so the head behind it cannot be checked.
+    stimulus.packet(length=2, space=0, source=4)
+    for flit in stimulus.data:
+        bench.credits[DATA_VC] -= 1
+        await bench.step(flit)
+        assert not stale()
+    for _ in range(4):
+        await bench.step(None)
+        assert not stale()
+
+    old_word = header(0, 0, OWN, 11, 0, 0, previous)
+    old_head = Flit(DATA_VC, 1, 0, 0, old_word)
+    model.arrive(old_head)
+    bench.credits[DATA_VC] -= 1
+    # A flit is written into the FIFO at the edge that ends its cycle on the link.
+    await bench.step(old_head)
+    assert not stale()
+    await bench.step(None)
+    assert stale(), "a waiting head of the previous generation is not reported"
+    for _ in range(10):
+        await bench.step(None)
+        assert stale()
+
+    # The rule follows the generation input: with gen + 1 the waiting head is two behind.
+    await bench.step(None, gen=(OWN_GEN + 1) % 4)
+    assert not stale()
+    await bench.step(None, gen=previous)
+    assert not stale()
+    await bench.step(None, gen=OWN_GEN)
+    assert stale()
+
+    # An acknowledgment of the previous generation is reported while it waits, one cycle.
+    await bench.step(None, gen=(OWN_GEN + 1) % 4)
+    assert not stale()
+    ack_old = Flit(ACK_VC, 1, 1, 0, ack_word(OWN, 3, 0, 0, 5, OWN_GEN))
+    model.arrive(ack_old)
+    bench.credits[ACK_VC] -= 1
+    await bench.step(ack_old)
+    assert not stale()
+    await bench.step(None)
+    assert stale(), "an acknowledgment of the previous generation is not reported"
+    await bench.step(None)
+    assert not stale()
+    await bench.step(None, gen=OWN_GEN)
+    assert stale()
+
+    # Release the egress. The old head is checked and dropped for its generation.
+    bench.tready_rate = 1.0
+    payload = 0x1234_5678
+    for flit in [Flit(DATA_VC, 0, 0, 0, payload),
+                 Flit(DATA_VC, 0, 1, 0, packet_crc([old_word, payload]))]:
+        model.arrive(flit)
+        bench.credits[DATA_VC] -= 1
+        await bench.step(flit)
+    for _ in range(8):
+        await bench.step(None)
+    assert not stale(), "stale still set after the old head was checked"
+    stimulus.data, stimulus.acks = [], []
+    await bench.run(stimulus)
+    bench.compare(model)
+    assert len(model.egress) == 1, "only the packet of the current generation is delivered"
