@@ -59,30 +59,22 @@ module uk_csr
     input  logic                                         fault_csr_overflow_i,
     input  logic                                         fault_csr_label_event_i,
     input  logic      [   LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall_i,
-    // The register map has no field for box FIFO overflows yet.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [   LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // INGRESS STATUS
-    input logic [NumPorts-1:0] tx_csr_status_valid_i,
-    // Reports are counted per port, the code is not kept.
-    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [NumPorts-1:0]                      tx_csr_status_valid_i,
     input logic [NumPorts-1:0][StatusCodeWidth-1:0] tx_csr_status_code_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // INJECTION AND EJECTION LINK EVENTS
-    /* verilator lint_off UNUSEDSIGNAL */
     input uk_link_event_t [NumPorts-1:0] tx_csr_event_i,
     input uk_link_event_t [NumPorts-1:0] rx_csr_event_i
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // REGISTER MAP
   localparam logic [DataWidth-1:0] IdValue = 32'h554B_4D31;
-  localparam int unsigned CountWidth = 16;
-  localparam int unsigned NumIrqs = 6;
+  localparam int unsigned NumIrqs = 8;
   localparam int unsigned LabelIndexWidth = $clog2(NumLabels);
+  localparam int unsigned IndexWidth = (LogPorts > LabelIndexWidth) ? LogPorts : LabelIndexWidth;
 
   localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
   localparam logic [ApbAddrWidth-1:0] AddrParam = 12'h004;
@@ -105,16 +97,25 @@ module uk_csr
   localparam logic [ApbAddrWidth-1:0] AddrStage0Active = 12'h05C;
   localparam logic [ApbAddrWidth-1:0] AddrCriterionFail = 12'h060;
   localparam logic [ApbAddrWidth-1:0] AddrFaultStatus = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrOverflowEvent = 12'h06C;
   localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h070;
   localparam logic [ApbAddrWidth-1:0] AddrIrqEnable = 12'h074;
   localparam logic [ApbAddrWidth-1:0] AddrFirewallEvent = 12'h078;
   localparam logic [ApbAddrWidth-1:0] AddrSwLabel = 12'h080;
   localparam logic [ApbAddrWidth-1:0] AddrLabel = 12'h0A0;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkEventPortsLow = 12'h0D0;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkEventPortsHigh = 12'h0D4;
+  localparam logic [ApbAddrWidth-1:0] AddrWatchdogLimitActive = 12'h0E0;
+  localparam logic [ApbAddrWidth-1:0] AddrRetransTimeoutActive = 12'h0E4;
+  localparam logic [ApbAddrWidth-1:0] AddrRetryLimitActive = 12'h0E8;
+  localparam logic [ApbAddrWidth-1:0] AddrFaultThresholdActive = 12'h0EC;
+  localparam logic [ApbAddrWidth-1:0] AddrLeakPeriodActive = 12'h0F0;
   localparam logic [ApbAddrWidth-1:0] AddrPartMask = 12'h100;
   localparam logic [ApbAddrWidth-1:0] AddrPartMaskActive = 12'h200;
   localparam logic [ApbAddrWidth-1:0] AddrStatusCount = 12'h300;
+  localparam logic [ApbAddrWidth-1:0] AddrLinkEvent = 12'h500;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
     REG_PARAM,
@@ -137,14 +138,23 @@ module uk_csr
     REG_STAGE0_ACTIVE,
     REG_CRITERION_FAIL,
     REG_FAULT_STATUS,
+    REG_OVERFLOW_EVENT,
     REG_IRQ_STATUS,
     REG_IRQ_ENABLE,
     REG_FIREWALL_EVENT,
     REG_SW_LABEL,
     REG_LABEL,
+    REG_LINK_EVENT_PORTS_LOW,
+    REG_LINK_EVENT_PORTS_HIGH,
+    REG_WATCHDOG_LIMIT_ACTIVE,
+    REG_RETRANS_TIMEOUT_ACTIVE,
+    REG_RETRY_LIMIT_ACTIVE,
+    REG_FAULT_THRESHOLD_ACTIVE,
+    REG_LEAK_PERIOD_ACTIVE,
     REG_PART_MASK,
     REG_PART_MASK_ACTIVE,
-    REG_STATUS_COUNT
+    REG_STATUS_COUNT,
+    REG_LINK_EVENT
   } uk_csr_reg_e;
 
   typedef enum logic [2:0] {
@@ -153,7 +163,9 @@ module uk_csr
     IRQ_OVERFLOW,
     IRQ_PART_DONE,
     IRQ_PART_ERROR,
-    IRQ_STATUS_EVENT
+    IRQ_STATUS_EVENT,
+    IRQ_LINK_EVENT,
+    IRQ_FIFO_OVERFLOW
   } uk_irq_e;
 
   // ADDRESS DECODE
@@ -163,7 +175,7 @@ module uk_csr
   uk_csr_reg_e                       decode_reg;
   logic        [      AddrWidth-1:0] decode_index;
   uk_csr_reg_e                       access_reg_q;
-  logic        [      AddrWidth-1:0] access_index_q;
+  logic        [     IndexWidth-1:0] access_index_q;
   logic                              access_write_q;
   logic                              access_privileged_q;
   logic        [       LogPorts-1:0] port_index;
@@ -199,9 +211,17 @@ module uk_csr
       AddrStage0Active:   decode_reg = REG_STAGE0_ACTIVE;
       AddrCriterionFail:  decode_reg = REG_CRITERION_FAIL;
       AddrFaultStatus:    decode_reg = REG_FAULT_STATUS;
+      AddrOverflowEvent:  decode_reg = REG_OVERFLOW_EVENT;
       AddrIrqStatus:      decode_reg = REG_IRQ_STATUS;
       AddrIrqEnable:      decode_reg = REG_IRQ_ENABLE;
       AddrFirewallEvent:  decode_reg = REG_FIREWALL_EVENT;
+      AddrLinkEventPortsLow: decode_reg = REG_LINK_EVENT_PORTS_LOW;
+      AddrLinkEventPortsHigh: decode_reg = REG_LINK_EVENT_PORTS_HIGH;
+      AddrWatchdogLimitActive: decode_reg = REG_WATCHDOG_LIMIT_ACTIVE;
+      AddrRetransTimeoutActive: decode_reg = REG_RETRANS_TIMEOUT_ACTIVE;
+      AddrRetryLimitActive: decode_reg = REG_RETRY_LIMIT_ACTIVE;
+      AddrFaultThresholdActive: decode_reg = REG_FAULT_THRESHOLD_ACTIVE;
+      AddrLeakPeriodActive: decode_reg = REG_LEAK_PERIOD_ACTIVE;
       default: begin
         if ((word_addr & 12'hFE0) == AddrSwLabel) begin
           decode_reg = REG_SW_LABEL;
@@ -212,6 +232,7 @@ module uk_csr
             AddrPartMask:       decode_reg = REG_PART_MASK;
             AddrPartMaskActive: decode_reg = REG_PART_MASK_ACTIVE;
             AddrStatusCount:    decode_reg = REG_STATUS_COUNT;
+            AddrLinkEvent:      decode_reg = REG_LINK_EVENT;
             default:            decode_reg = REG_NONE;
           endcase
         end
@@ -231,7 +252,7 @@ module uk_csr
       access_privileged_q <= 1'b0;
     end else if (apb_psel_i) begin
       access_reg_q        <= decode_reg;
-      access_index_q      <= decode_index;
+      access_index_q      <= decode_index[IndexWidth-1:0];
       access_write_q      <= apb_pwrite_i;
       access_privileged_q <= apb_pprot_i[0];
     end
@@ -245,6 +266,10 @@ module uk_csr
   logic command_busy;
   logic [DataWidth-1:0] strobe_mask;
   logic [DataWidth-1:0] write_bits;  // written bits, strobes applied
+  logic cfg_commit_request;
+  logic fault_commit_request;
+  logic watchdog_off_refused;  // CFG_COMMIT would turn the watchdog off with faults in use
+  logic fault_on_refused;  // FAULT_COMMIT would use faults with the watchdog off
 
   assign apb_pready_o = accept_enable_i;
   assign access = apb_psel_i && apb_penable_i && accept_enable_i;
@@ -260,8 +285,8 @@ module uk_csr
 
   assign write_bits = apb_pwdata_i & strobe_mask;
 
-  // Partition masks and commands are refused while a command is busy, because the
-  // command reads the shadow masks until it completes.
+  // Partition masks, timeout and commands are refused while a command is busy, because
+  // the command reads them until it completes.
   always_comb begin
     access_error = 1'b0;
     if (access_reg_q == REG_NONE) begin
@@ -270,7 +295,12 @@ module uk_csr
       if (!access_privileged_q || is_read_only(access_reg_q)) begin
         access_error = 1'b1;
       end else if (command_busy &&
-                   ((access_reg_q == REG_PART_MASK) || (access_reg_q == REG_PART_CMD))) begin
+                   ((access_reg_q == REG_PART_MASK) || (access_reg_q == REG_PART_CMD) ||
+                    (access_reg_q == REG_PART_TIMEOUT))) begin
+        access_error = 1'b1;
+      end else if (cfg_commit_request && watchdog_off_refused) begin
+        access_error = 1'b1;
+      end else if (fault_commit_request && fault_on_refused) begin
         access_error = 1'b1;
       end
     end
@@ -284,7 +314,10 @@ module uk_csr
     case (register)
       REG_ID, REG_PARAM, REG_PART_STATUS, REG_STAGEM_ENABLE, REG_STAGE0_BYPASS,
       REG_STAGEM_ACTIVE, REG_STAGE0_ACTIVE, REG_CRITERION_FAIL, REG_FAULT_STATUS,
-      REG_FIREWALL_EVENT, REG_LABEL, REG_PART_MASK_ACTIVE, REG_STATUS_COUNT:
+      REG_OVERFLOW_EVENT, REG_FIREWALL_EVENT, REG_LABEL, REG_LINK_EVENT_PORTS_LOW,
+      REG_LINK_EVENT_PORTS_HIGH, REG_WATCHDOG_LIMIT_ACTIVE, REG_RETRANS_TIMEOUT_ACTIVE,
+      REG_RETRY_LIMIT_ACTIVE, REG_FAULT_THRESHOLD_ACTIVE, REG_LEAK_PERIOD_ACTIVE,
+      REG_PART_MASK_ACTIVE, REG_STATUS_COUNT:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -326,7 +359,7 @@ module uk_csr
   uk_cfg_t cfg_shadow_q;
   logic    cfg_commit;
 
-  assign cfg_commit = write_ok && (access_reg_q == REG_CFG_COMMIT) && write_bits[0];
+  assign cfg_commit = write_ok && cfg_commit_request;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -422,11 +455,15 @@ module uk_csr
   end
 
   // FAULT REGISTERS
+  logic fault_commit;
+
+  assign fault_commit = write_ok && fault_commit_request;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       csr_fault_commit_o <= 1'b0;
     end else begin
-      csr_fault_commit_o <= write_ok && (access_reg_q == REG_FAULT_COMMIT) && write_bits[0];
+      csr_fault_commit_o <= fault_commit;
     end
   end
 
@@ -464,6 +501,43 @@ module uk_csr
     end
   end
 
+  // WATCHDOG AND FAULT RULE
+  // A stage-m switch waits for worm boundaries, and only the credit watchdog ends a worm
+  // whose tail was lost on an injection link. The watchdog therefore cannot be turned
+  // off while faults are in use, and faults cannot be committed while it is off.
+  logic fault_shadow_active;  // the fault shadow would activate a label, bypass or force
+  logic fault_committed_q;  // the last accepted fault commit did
+  logic fault_in_use;
+
+  assign cfg_commit_request = access_write_q && (access_reg_q == REG_CFG_COMMIT) && write_bits[0];
+  assign fault_commit_request = access_write_q && (access_reg_q == REG_FAULT_COMMIT) &&
+      write_bits[0];
+
+  always_comb begin
+    fault_shadow_active = csr_fault_stagem_force_o || (csr_fault_stagem_box_fault_o != '0) ||
+        (csr_fault_stage0_box_fault_o != '0);
+    for (int unsigned label = 0; label < NumLabels; label++) begin
+      fault_shadow_active |= label_held(csr_fault_labels_o[label].valid,
+                                        csr_fault_labels_o[label].stage);
+    end
+    fault_in_use = fault_committed_q || (fault_csr_stagem_enable_i != '0) ||
+        (fault_csr_stage0_bypass_i != '0);
+    for (int unsigned label = 0; label < NumLabels; label++) begin
+      fault_in_use |= fault_csr_labels_i[label].valid;
+    end
+  end
+
+  assign watchdog_off_refused = (cfg_shadow_q.watchdog_limit == '0) && fault_in_use;
+  assign fault_on_refused = (csr_all_cfg_o.watchdog_limit == '0) && fault_shadow_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_committed_q <= 1'b0;
+    end else if (fault_commit) begin
+      fault_committed_q <= fault_shadow_active;
+    end
+  end
+
   // FIREWALL EVENT
   logic [DataWidth-1:0] firewall_record;
 
@@ -477,23 +551,50 @@ module uk_csr
       .record_o    (firewall_record)
   );
 
-  // STATUS COUNTS
-  // A report in the cycle of the clearing read starts the new count at one.
-  logic [NumPorts-1:0][CountWidth-1:0] status_count_q;
+  // BOX FIFO OVERFLOW EVENT
+  logic [DataWidth-1:0] overflow_record;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      status_count_q <= '0;
-    end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        if (read_ok && (access_reg_q == REG_STATUS_COUNT) && (32'(access_index_q) == port)) begin
-          status_count_q[port] <= CountWidth'(tx_csr_status_valid_i[port]);
-        end else if (tx_csr_status_valid_i[port] && (status_count_q[port] != '1)) begin
-          status_count_q[port] <= status_count_q[port] + 1'b1;
-        end
-      end
-    end
-  end
+  uk_csr_firewall #(
+      .NumPorts(NumPorts)
+  ) u_overflow (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .firewall_i  (fabric_csr_overflow_i),
+      .read_clear_i(read_ok && (access_reg_q == REG_OVERFLOW_EVENT)),
+      .record_o    (overflow_record)
+  );
+
+  // PORT STATUS
+  logic [DataWidth-1:0] port_count_word;
+  logic [DataWidth-1:0] port_event_word;
+  logic [ NumPorts-1:0] port_event_any;
+  logic                 link_event_any;
+  logic                 link_event_write;
+
+  assign link_event_write = write_ok && (access_reg_q == REG_LINK_EVENT);
+
+  uk_csr_port_status #(
+      .NumPorts(NumPorts)
+  ) u_port_status (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tx_status_valid_i (tx_csr_status_valid_i),
+      .tx_status_code_i  (tx_csr_status_code_i),
+      .tx_event_i        (tx_csr_event_i),
+      .rx_event_i        (rx_csr_event_i),
+      .port_index_i      (port_index),
+      .count_clear_i     (read_ok && (access_reg_q == REG_STATUS_COUNT)),
+      .event_clear_i     (link_event_write),
+      .event_clear_bits_i({write_bits[11:8], write_bits[3:0]}),
+      .count_word_o      (port_count_word),
+      .event_word_o      (port_event_word),
+      .event_ports_o     (port_event_any),
+      .event_any_o       (link_event_any)
+  );
+
+  logic [2*DataWidth-1:0] port_event_summary;
+
+  assign port_event_summary = (2 * DataWidth)'(port_event_any);
 
   // INTERRUPTS
   // A hardware event in the cycle of a write-one-to-clear keeps its bit set.
@@ -510,6 +611,8 @@ module uk_csr
     irq_event[IRQ_PART_DONE] = part_csr_done_i;
     irq_event[IRQ_PART_ERROR] = part_csr_error_i;
     irq_event[IRQ_STATUS_EVENT] = |tx_csr_status_valid_i;
+    irq_event[IRQ_LINK_EVENT] = link_event_any;
+    irq_event[IRQ_FIFO_OVERFLOW] = |fabric_csr_overflow_i;
     irq_clear = (write_ok && (access_reg_q == REG_IRQ_STATUS)) ? write_bits[NumIrqs-1:0] : '0;
   end
 
@@ -580,20 +683,34 @@ module uk_csr
           apb_prdata_o[0] = fault_csr_cube0_lost_i;
           apb_prdata_o[1] = overflow_sticky_q;
         end
+        REG_OVERFLOW_EVENT:   apb_prdata_o = overflow_record;
         REG_IRQ_STATUS:       apb_prdata_o = 32'(irq_status_q);
         REG_IRQ_ENABLE:       apb_prdata_o = 32'(irq_enable_q);
         REG_FIREWALL_EVENT:   apb_prdata_o = firewall_record;
         REG_SW_LABEL:         apb_prdata_o = label_to_word(csr_fault_labels_o[label_index]);
         REG_LABEL:            apb_prdata_o = label_to_word(fault_csr_labels_i[label_index]);
+        REG_LINK_EVENT_PORTS_LOW: apb_prdata_o = port_event_summary[DataWidth-1:0];
+        REG_LINK_EVENT_PORTS_HIGH: apb_prdata_o = port_event_summary[2*DataWidth-1:DataWidth];
+        REG_WATCHDOG_LIMIT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.watchdog_limit);
+        REG_RETRANS_TIMEOUT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.retrans_timeout);
+        REG_RETRY_LIMIT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.retry_limit);
+        REG_FAULT_THRESHOLD_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.fault_threshold);
+        REG_LEAK_PERIOD_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.leak_period);
         REG_PART_MASK:        apb_prdata_o = 32'(csr_part_free_mask_o[port_index]);
         REG_PART_MASK_ACTIVE: apb_prdata_o = 32'(part_csr_free_mask_i[port_index]);
-        REG_STATUS_COUNT:     apb_prdata_o = 32'(status_count_q[port_index]);
+        REG_STATUS_COUNT:     apb_prdata_o = port_count_word;
+        REG_LINK_EVENT:       apb_prdata_o = port_event_word;
         default:              apb_prdata_o = '0;
       endcase
     end
   end
 
   // FUNCTIONS
+  // The fault manager holds a label only when it is valid and names stage 1 to m.
+  function automatic logic label_held(input logic valid, input logic [StageWidth-1:0] stage);
+    return valid && (stage != '0) && (32'(stage) <= LogPorts);
+  endfunction
+
   function automatic logic [DataWidth-1:0] label_to_word(input uk_label_t label);
     logic [DataWidth-1:0] word;
     word = '0;

@@ -23,5 +23,6 @@ rtl/uk_fault_mgr.sv
 rtl/uk_part_ctl_token.sv
 rtl/uk_part_ctl.sv
 rtl/uk_csr_firewall.sv
+rtl/uk_csr_port_status.sv
 rtl/uk_csr.sv
 rtl/uk_min.sv

@@ -2,7 +2,9 @@
 module uk_csr_chk
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64
+    parameter  int unsigned NumPorts = 64,
+    parameter  int unsigned NumIrqs  = 8,
+    localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -20,8 +22,26 @@ module uk_csr_chk
     input logic                       csr_fault_commit_o,
     input logic                       csr_part_command_valid_o,
     input logic                       part_csr_busy_i,
-    input logic    [             5:0] irq_status_q,
-    input logic    [             5:0] irq_clear
+    input logic    [      NumIrqs-1:0] irq_status_q,
+    input logic    [      NumIrqs-1:0] irq_enable_q,
+    input logic    [      NumIrqs-1:0] irq_clear,
+    input logic                       irq_o,
+
+    // WATCHDOG AND FAULT RULE
+    input logic    cfg_commit_request,
+    input logic    fault_commit_request,
+    input logic    watchdog_off_refused,
+    input logic    fault_on_refused,
+    input logic    fault_shadow_active,
+    input logic    fault_in_use,
+    input uk_cfg_t cfg_shadow_q,
+
+    // PORT STATUS
+    input uk_link_event_t [NumPorts-1:0] tx_csr_event_i,
+    input uk_link_event_t [NumPorts-1:0] rx_csr_event_i,
+    input logic           [NumPorts-1:0] port_event_any,
+    input logic                          link_event_write,
+    input logic           [LogPorts-1:0] port_index
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -80,12 +100,53 @@ module uk_csr_chk
   a_command_not_busy :
   assert property (csr_part_command_valid_o |-> !part_csr_busy_i);
 
+  // A refused access changes no register, commit or command.
+  a_error_changes_nothing :
+  assert property (apb_psel_i && apb_penable_i && apb_pslverr_o |=> $stable(
+      csr_all_cfg_o
+  ) && $stable(
+      cfg_shadow_q
+  ) && !csr_fault_commit_o && !csr_part_command_valid_o);
+
+  // WATCHDOG AND FAULT RULE
+  a_refuse_watchdog_off :
+  assert property (apb_psel_i && apb_penable_i && cfg_commit_request && watchdog_off_refused |->
+      apb_pslverr_o);
+  a_refuse_fault_on :
+  assert property (apb_psel_i && apb_penable_i && fault_commit_request && fault_on_refused |->
+      apb_pslverr_o);
+  a_watchdog_off_only_without_faults :
+  assert property (cfg_commit && cfg_shadow_q.watchdog_limit == '0 |-> !fault_in_use);
+  a_faults_only_with_watchdog :
+  assert property (csr_fault_commit_o |-> $past(
+      csr_all_cfg_o.watchdog_limit != '0 || !fault_shadow_active
+  ));
+
   // INTERRUPTS
-  for (genvar irq = 0; irq < 6; irq++) begin : g_irq
+  for (genvar irq = 0; irq < NumIrqs; irq++) begin : g_irq
     a_clear_by_write :
     assert property ($fell(irq_status_q[irq]) |-> $past(write_ok && irq_clear[irq]));
   end
 
+  a_irq_level :
+  assert property (irq_o == |(irq_status_q & irq_enable_q));
+
+  // LINK EVENT BITS
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    a_event_sets_bit :
+    assert property ((tx_csr_event_i[port] != '0) || (rx_csr_event_i[port] != '0) |=>
+        port_event_any[port]);
+    a_bit_cleared_by_write :
+    assert property ($fell(port_event_any[port]) |-> $past(
+        link_event_write && 32'(port_index) == port
+    ));
+  end
+
 endmodule
 
-bind uk_csr uk_csr_chk #(.NumPorts(NumPorts)) u_csr_chk (.*);
+bind uk_csr uk_csr_chk #(
+    .NumPorts(NumPorts),
+    .NumIrqs (NumIrqs)
+) u_csr_chk (
+    .*
+);

@@ -13,6 +13,7 @@ BUILD = ROOT / "build" / "ctrl_smoke"
 SOURCES = [
     "rtl/uk_pkg.sv",
     "rtl/uk_csr_firewall.sv",
+    "rtl/uk_csr_port_status.sv",
     "rtl/uk_csr.sv",
     "rtl/uk_fault_mgr_criterion.sv",
     "rtl/uk_fault_mgr.sv",

@@ -41,14 +41,30 @@ STAGEM_ACTIVE = 0x058
 STAGE0_ACTIVE = 0x05C
 CRITERION_FAIL = 0x060
 FAULT_STATUS = 0x064
+OVERFLOW_EVENT = 0x06C
 IRQ_STATUS = 0x070
 IRQ_ENABLE = 0x074
 FIREWALL_EVENT = 0x078
 SW_LABEL = 0x080
 LABEL = 0x0A0
+LINK_EVENT_PORTS_LOW = 0x0D0
+LINK_EVENT_PORTS_HIGH = 0x0D4
+WATCHDOG_LIMIT_ACTIVE = 0x0E0
+RETRANS_TIMEOUT_ACTIVE = 0x0E4
+RETRY_LIMIT_ACTIVE = 0x0E8
+FAULT_THRESHOLD_ACTIVE = 0x0EC
+LEAK_PERIOD_ACTIVE = 0x0F0
 PART_MASK = 0x100
 PART_MASK_ACTIVE = 0x200
 STATUS_COUNT = 0x300
+LINK_EVENT = 0x500
+IRQ_ALL = 0xFF
+IRQ_LINK_EVENT = 1 << 6
+IRQ_FIFO_OVERFLOW = 1 << 7
+CFG_SHADOWS = [WATCHDOG_LIMIT, RETRANS_TIMEOUT, RETRY_LIMIT, FAULT_THRESHOLD, LEAK_PERIOD]
+CFG_ACTIVE = [WATCHDOG_LIMIT_ACTIVE, RETRANS_TIMEOUT_ACTIVE, RETRY_LIMIT_ACTIVE,
+              FAULT_THRESHOLD_ACTIVE, LEAK_PERIOD_ACTIVE]
+REFUSAL_CODES = (1, 2)
 
 RW_RESET = {
     WATCHDOG_LIMIT: (512, 0xFFFF),
@@ -60,7 +76,7 @@ RW_RESET = {
     STAGEM_FORCE: (0, 0x1),
     STAGEM_BOX_FAULT: (0, (1 << NUM_BOXES) - 1),
     STAGE0_BOX_FAULT: (0, (1 << NUM_BOXES) - 1),
-    IRQ_ENABLE: (0, 0x3F),
+    IRQ_ENABLE: (0, IRQ_ALL),
 }
 
 
@@ -86,7 +102,9 @@ class Bench:
         for name in ("apb_psel_i", "apb_penable_i", "apb_pwrite_i", "apb_paddr_i",
                      "apb_pwdata_i", "apb_pstrb_i", "apb_pprot_i",
                      "fabric_all_stagem_active_i", "fabric_all_stage0_active_i",
-                     "fabric_csr_firewall_i", "tx_status_valid_i",
+                     "fabric_csr_firewall_i", "fabric_csr_overflow_i", "tx_status_valid_i",
+                     "tx_status_code_i", "tx_event_i", "rx_event_i", "fabric_fault_stale_i",
+                     "tx_fault_stale_i", "rx_fault_stale_i",
                      "tx_part_token_request_i", "tx_part_token_release_i",
                      "fabric_part_mcast_present_i", "rx_part_mcast_present_i"):
             getattr(dut, name).value = 0
@@ -371,9 +389,16 @@ async def test_register_basics(dut):
     for port in range(NUM_PORTS):
         assert await bench.read(PART_MASK + 4 * port) == 0x3F
         assert await bench.read(PART_MASK_ACTIVE + 4 * port) == 0x3F
+        assert await bench.read(STATUS_COUNT + 4 * port) == 0
+        assert await bench.read(LINK_EVENT + 4 * port) == 0
     for index in range(NUM_LABELS):
         assert await bench.read(SW_LABEL + 4 * index) == 0
         assert await bench.read(LABEL + 4 * index) == 0
+    for addr, active in zip(CFG_SHADOWS, CFG_ACTIVE):
+        assert await bench.read(active) == RW_RESET[addr][0], f"reset value of {active:#05x}"
+    for addr in (OVERFLOW_EVENT, FIREWALL_EVENT, LINK_EVENT_PORTS_LOW, LINK_EVENT_PORTS_HIGH,
+                 IRQ_STATUS, FAULT_STATUS, PART_STATUS):
+        assert await bench.read(addr) == 0, f"reset value of {addr:#05x}"
 
     # Every field keeps its own width
     for addr, (_, width_mask) in RW_RESET.items():
@@ -412,8 +437,9 @@ async def test_register_basics(dut):
     if NUM_PORTS < 64:
         _, error = await bench.access(PART_MASK + 4 * NUM_PORTS, False)
         assert error
-    for addr in (ID, PARAM, PART_STATUS, STAGEM_ENABLE, CRITERION_FAIL, LABEL, FIREWALL_EVENT,
-                 PART_MASK_ACTIVE, STATUS_COUNT):
+    for addr in [ID, PARAM, PART_STATUS, STAGEM_ENABLE, CRITERION_FAIL, LABEL, FIREWALL_EVENT,
+                 OVERFLOW_EVENT, PART_MASK_ACTIVE, STATUS_COUNT, LINK_EVENT_PORTS_LOW,
+                 LINK_EVENT_PORTS_HIGH] + CFG_ACTIVE:
         _, error = await bench.access(addr, True, 0)
         assert error, f"write to read-only {addr:#05x}"
     _, error = await bench.access(WATCHDOG_LIMIT, True, 77, privileged=False)
@@ -463,19 +489,30 @@ async def test_interrupts_and_counts(dut):
     await bench.start()
     rng = random.Random(11)
 
-    reports = [0] * NUM_PORTS
+    # Refusals count in the low half and every other report code in the high half.
+    refused = [0] * NUM_PORTS
+    aborted = [0] * NUM_PORTS
     for _ in range(300):
         vector = 0
+        codes = 0
         for port in range(NUM_PORTS):
             if rng.random() < 0.1:
+                code = rng.randrange(8)
                 vector |= 1 << port
-                reports[port] += 1
+                codes |= code << (3 * port)
+                if code in REFUSAL_CODES:
+                    refused[port] += 1
+                else:
+                    aborted[port] += 1
         dut.tx_status_valid_i.value = vector
+        dut.tx_status_code_i.value = codes
         await RisingEdge(dut.clk_i)
     dut.tx_status_valid_i.value = 0
+    dut.tx_status_code_i.value = 0
     await RisingEdge(dut.clk_i)
     for port in range(0, NUM_PORTS, 5):
-        assert await bench.read(STATUS_COUNT + 4 * port) == reports[port]
+        expected = (aborted[port] << 16) | refused[port]
+        assert await bench.read(STATUS_COUNT + 4 * port) == expected
         assert await bench.read(STATUS_COUNT + 4 * port) == 0
 
     status = await bench.read(IRQ_STATUS)
@@ -566,7 +603,7 @@ async def test_labels_enables_generations(dut):
         await bench.write(STAGEM_BOX_FAULT, stagem_fault)
         await bench.write(STAGE0_BOX_FAULT, stage0_fault)
         await bench.write(STAGEM_FORCE, int(force))
-        await bench.write(IRQ_STATUS, 0x3F)
+        await bench.write(IRQ_STATUS, IRQ_ALL)
         await bench.write(FAULT_COMMIT, 1)
         await bench.cycles(8)
         label_event, cube0_lost = model.publish(words, stagem_fault, stage0_fault, force, masks)
@@ -663,11 +700,15 @@ async def test_partition_commands(dut):
     dut._log.info("partition commands: %s", outcomes)
     assert outcomes["done"] >= 3 and outcomes["error"] >= 2, f"weak stimulus: {outcomes}"
 
-    # A go or a mask write while busy is refused
-    await bench.write(PART_CMD, (1 << 31) | 0x3F00)
-    _, error = await bench.access(PART_MASK, True, 0x3F)
-    assert error
-    await bench.cycles(10)
+    # A go, a mask write or a timeout write while busy is refused and changes nothing
+    await bench.write(PART_TIMEOUT, 300)
+    for addr, value in ((PART_MASK, 0x3F), (PART_TIMEOUT, 77),
+                        (PART_CMD, (1 << 31) | 0x3F00)):
+        await bench.write(PART_CMD, (1 << 31) | 0x3F00)
+        _, error = await bench.access(addr, True, value)
+        assert error, f"write of {addr:#05x} while busy"
+        await bench.cycles(10)
+    assert await bench.read(PART_TIMEOUT) == 300
 
 
 @cocotb.test()
@@ -874,6 +915,8 @@ async def test_same_cycle_collisions(dut):
     port = NUM_PORTS - 3
     width = 2 * NUM_BOXES
 
+    dut.tx_status_code_i.value = 1 << (3 * port)  # code 1, a refusal
+
     def report():
         dut.tx_status_valid_i.value = 1 << port
 
@@ -891,7 +934,7 @@ async def test_same_cycle_collisions(dut):
     quiet()
     assert not error
     assert (await bench.read(IRQ_STATUS)) & 0x20, "status event lost under its own clear"
-    await bench.write(IRQ_STATUS, 0x3F)
+    await bench.write(IRQ_STATUS, IRQ_ALL)
     assert await bench.read(IRQ_STATUS) == 0
 
     # Status count: the clearing read sees the old count, the new report starts at 1
@@ -914,4 +957,215 @@ async def test_same_cycle_collisions(dut):
     assert value == (1 << 31) | (1 << 16) | (1 << 8) | (1 << 4), f"{value:#x}"
     assert await bench.read(FIREWALL_EVENT) == (1 << 31) | (2 << 16) | (3 << 8), \
         "event lost under the clearing read"
+    assert await bench.read(FIREWALL_EVENT) == 0
+
+
+@cocotb.test()
+async def test_active_configuration(dut):
+    """Shadow and active copies of the five timers read back apart until CFG_COMMIT."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(43)
+    values = {addr: rng.randrange(1, RW_RESET[addr][1] + 1) for addr in CFG_SHADOWS}
+    for addr, value in values.items():
+        await bench.write(addr, value)
+    for addr, active in zip(CFG_SHADOWS, CFG_ACTIVE):
+        assert await bench.read(addr) == values[addr]
+        assert await bench.read(active) == RW_RESET[addr][0], "active copy moved before commit"
+    # A commit whose bit 0 is not written does nothing.
+    await bench.write(CFG_COMMIT, 1, strobe=0x2)
+    await bench.write(CFG_COMMIT, 0)
+    assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == RW_RESET[WATCHDOG_LIMIT][0]
+    await bench.write(CFG_COMMIT, 1)
+    for addr, active in zip(CFG_SHADOWS, CFG_ACTIVE):
+        assert await bench.read(active) == values[addr], f"active copy {active:#05x}"
+
+
+@cocotb.test()
+async def test_watchdog_fault_rule(dut):
+    """The watchdog cannot be off while faults are in use, nor faults committed while it is off."""
+    bench = Bench(dut)
+    await bench.start()
+
+    async def commit(addr):
+        _, error = await bench.access(addr, True, 1)
+        await bench.cycles(8)
+        return not error
+
+    async def clear_fault_shadow():
+        for index in range(NUM_LABELS):
+            await bench.write(SW_LABEL + 4 * index, 0)
+        for addr in (STAGEM_FORCE, STAGEM_BOX_FAULT, STAGE0_BOX_FAULT):
+            await bench.write(addr, 0)
+
+    async def published_clear():
+        await ReadOnly()
+        clear = (get(dut.fault_all_labels_o) == 0 and get(dut.fault_all_stagem_enable_o) == 0
+                 and get(dut.fault_all_stage0_bypass_o) == 0)
+        await RisingEdge(dut.clk_i)
+        return clear
+
+    # No faults: the watchdog may be turned off.
+    await bench.write(WATCHDOG_LIMIT, 0)
+    assert await commit(CFG_COMMIT)
+    assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == 0
+
+    # With it off, every kind of fault in the shadow refuses the commit.
+    shadows = [(SW_LABEL + 4 * 5, label_word(1, 0, 3, 17)),
+               (SW_LABEL, label_word(1, 1, 2, 40)),
+               (STAGEM_BOX_FAULT, 1 << (NUM_BOXES - 1)),
+               (STAGE0_BOX_FAULT, 1 << 3),
+               (STAGEM_FORCE, 1)]
+    for addr, value in shadows:
+        await bench.write(addr, value)
+        irq = await bench.read(IRQ_STATUS)
+        assert not await commit(FAULT_COMMIT), f"fault commit with {addr:#05x} set was taken"
+        assert await published_clear(), "a refused commit reached the fault manager"
+        assert await bench.read(IRQ_STATUS) == irq
+        await bench.write(addr, 0)
+
+    # Labels the fault manager would not hold activate nothing and pass.
+    await bench.write(SW_LABEL + 4 * 2, label_word(1, 0, 0, 9))
+    await bench.write(SW_LABEL + 4 * 3, label_word(0, 1, 4, 9))
+    await bench.write(SW_LABEL + 4 * 4, label_word(1, 0, 7, 9))
+    assert await commit(FAULT_COMMIT)
+    assert await published_clear()
+    await clear_fault_shadow()
+
+    # Watchdog on, a fault committed: turning the watchdog off is refused at once, before
+    # the fault manager has published anything.
+    await bench.write(WATCHDOG_LIMIT, 100)
+    assert await commit(CFG_COMMIT)
+    await bench.write(STAGE0_BOX_FAULT, 1 << 2)
+    await bench.access(FAULT_COMMIT, True, 1)
+    await bench.write(WATCHDOG_LIMIT, 0)
+    _, error = await bench.access(CFG_COMMIT, True, 1)
+    assert error, "watchdog turned off right after a fault commit"
+    await bench.cycles(8)
+    assert await bench.read(STAGE0_BYPASS) == 1 << 2
+    assert not await commit(CFG_COMMIT)
+    assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == 100
+    # Other fields of a refused commit stay as they were too.
+    await bench.write(RETRY_LIMIT, 9)
+    assert not await commit(CFG_COMMIT)
+    assert await bench.read(RETRY_LIMIT_ACTIVE) == 0
+
+    # Faults cleared: the refusal lasts until the published state is clear as well.
+    await bench.write(STAGE0_BOX_FAULT, 0)
+    await bench.access(FAULT_COMMIT, True, 1)
+    _, error = await bench.access(CFG_COMMIT, True, 1)
+    assert error, "watchdog turned off while the bypass was still published"
+    await bench.cycles(8)
+    assert await published_clear()
+    assert await commit(CFG_COMMIT)
+    assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == 0
+    assert await bench.read(RETRY_LIMIT_ACTIVE) == 9
+
+    # Force and a label also count as in use, and a commit with nonzero limit always passes.
+    await bench.write(WATCHDOG_LIMIT, 64)
+    assert await commit(CFG_COMMIT)
+    await bench.write(SW_LABEL + 4 * 7, label_word(1, 0, LOG_PORTS, 33))
+    assert await commit(FAULT_COMMIT)
+    await bench.write(SW_LABEL + 4 * 7, 0)
+    await bench.write(WATCHDOG_LIMIT, 0)
+    assert not await commit(CFG_COMMIT), "watchdog turned off with a label published"
+    await bench.write(WATCHDOG_LIMIT, 65)
+    assert await commit(CFG_COMMIT)
+    assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == 65
+
+
+def event_vector(events):
+    """Packed uk_link_event_t per port, fields parity, misroute, watchdog, overflow from the MSB."""
+    vector = 0
+    for port, bits in events.items():
+        packed = ((bits & 1) << 3) | (((bits >> 1) & 1) << 2) | (((bits >> 2) & 1) << 1) | \
+            ((bits >> 3) & 1)
+        vector |= packed << (4 * port)
+    return vector
+
+
+@cocotb.test()
+async def test_link_events(dut):
+    """Injection and ejection link events set per-port bits, a summary and an interrupt."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(61)
+    sticky = [0] * NUM_PORTS  # bits 3:0 injection, 11:8 ejection, parity first
+
+    for _ in range(200):
+        tx_events = {}
+        rx_events = {}
+        for port in range(NUM_PORTS):
+            if rng.random() < 0.02:
+                tx_events[port] = 1 << rng.randrange(4)
+            if rng.random() < 0.02:
+                rx_events[port] = rng.randrange(1, 16)
+        for port, bits in tx_events.items():
+            sticky[port] |= bits
+        for port, bits in rx_events.items():
+            sticky[port] |= bits << 8
+        dut.tx_event_i.value = event_vector(tx_events)
+        dut.rx_event_i.value = event_vector(rx_events)
+        await RisingEdge(dut.clk_i)
+    dut.tx_event_i.value = 0
+    dut.rx_event_i.value = 0
+    await RisingEdge(dut.clk_i)
+
+    summary = sum(1 << port for port in range(NUM_PORTS) if sticky[port])
+    assert await bench.read(LINK_EVENT_PORTS_LOW) == summary & 0xFFFFFFFF
+    assert await bench.read(LINK_EVENT_PORTS_HIGH) == summary >> 32
+    for port in range(NUM_PORTS):
+        assert await bench.read(LINK_EVENT + 4 * port) == sticky[port], f"port {port}"
+    assert await bench.read(IRQ_STATUS) & IRQ_LINK_EVENT
+
+    # Write one to clear, with strobes; a write of zero changes nothing.
+    port = next(p for p in range(NUM_PORTS) if sticky[p] & 0xF and sticky[p] & 0xF00)
+    await bench.write(LINK_EVENT + 4 * port, 0)
+    assert await bench.read(LINK_EVENT + 4 * port) == sticky[port]
+    await bench.write(LINK_EVENT + 4 * port, 0xFFFF, strobe=0x1)
+    sticky[port] &= ~0xF
+    assert await bench.read(LINK_EVENT + 4 * port) == sticky[port]
+    await bench.write(LINK_EVENT + 4 * port, 0xFFFFFFFF)
+    sticky[port] = 0
+    assert await bench.read(LINK_EVENT + 4 * port) == 0
+    summary &= ~(1 << port)
+    assert await bench.read(LINK_EVENT_PORTS_LOW) == summary & 0xFFFFFFFF
+    assert await bench.read(LINK_EVENT_PORTS_HIGH) == summary >> 32
+
+    # An event in the cycle of its own clear keeps the bit.
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    await bench.write(IRQ_ENABLE, IRQ_LINK_EVENT)
+    await ReadOnly()
+    assert not get(dut.irq_o)
+    await RisingEdge(dut.clk_i)
+
+    def event():
+        dut.rx_event_i.value = event_vector({port: 0b0100})
+
+    _, error = await bench.access(LINK_EVENT + 4 * port, True, 0xF0F, access_hook=event)
+    dut.rx_event_i.value = 0
+    assert not error
+    assert await bench.read(LINK_EVENT + 4 * port) == 0b0100 << 8
+    await ReadOnly()
+    assert get(dut.irq_o), "link event did not raise the interrupt"
+    await RisingEdge(dut.clk_i)
+    await bench.write(IRQ_ENABLE, 0)
+
+
+@cocotb.test()
+async def test_fifo_overflow_record(dut):
+    """Box FIFO overflows: the first is recorded, the rest counted, with interrupt bit 7."""
+    bench = Bench(dut)
+    await bench.start()
+    width = 2 * NUM_BOXES
+    events = [(4, 9, 0), (0, 3, 1), (6, 1, 1)]
+    for stage, box, side in events:
+        dut.fabric_csr_overflow_i.value = 1 << (stage * width + 2 * box + side)
+        await RisingEdge(dut.clk_i)
+    dut.fabric_csr_overflow_i.value = 0
+    await bench.cycles(3)
+    record = await bench.read(OVERFLOW_EVENT)
+    assert record == (1 << 31) | (4 << 16) | (9 << 8) | (0 << 4) | 2, f"{record:#x}"
+    assert await bench.read(OVERFLOW_EVENT) == 0
+    assert await bench.read(IRQ_STATUS) == IRQ_FIFO_OVERFLOW
     assert await bench.read(FIREWALL_EVENT) == 0

@@ -38,7 +38,14 @@ module uk_ctrl_smoke_top
     input  logic [NumBoxes-1:0]                    fabric_all_stagem_active_i,
     input  logic [NumBoxes-1:0]                    fabric_all_stage0_active_i,
     input  logic [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall_i,
+    input  logic [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow_i,
     input  logic [NumPorts-1:0]                    tx_status_valid_i,
+    input  logic [NumPorts-1:0][StatusCodeWidth-1:0] tx_status_code_i,
+    input  uk_link_event_t [NumPorts-1:0]          tx_event_i,
+    input  uk_link_event_t [NumPorts-1:0]          rx_event_i,
+    input  logic [NumPorts-1:0]                    fabric_fault_stale_i,
+    input  logic [NumPorts-1:0]                    tx_fault_stale_i,
+    input  logic [NumPorts-1:0]                    rx_fault_stale_i,
     input  logic [NumPorts-1:0]                    tx_part_token_request_i,
     input  logic [NumPorts-1:0]                    tx_part_token_release_i,
     output logic [NumPorts-1:0]                    part_tx_token_grant_o,
@@ -59,6 +66,11 @@ module uk_ctrl_smoke_top
   logic      [ AddrWidth-1:0]                part_fabric_region_mask;
   logic                                      part_fault_region_valid;
   logic                                      fault_part_abort;
+  logic                                      part_fault_switch;
+  // The fabric is not in this testbench, so the stage-m cut has no receiver.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [  NumBoxes-1:0]                fault_fabric_stagem_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Ingress hold is tied low in this part of the partition control.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [  NumPorts-1:0]                part_tx_hold;
@@ -89,15 +101,21 @@ module uk_ctrl_smoke_top
       .part_fault_region_valid_i   (part_fault_region_valid),
       .part_fault_region_base_i    (part_fabric_region_base),
       .part_fault_region_mask_i    (part_fabric_region_mask),
+      .part_fault_switch_i         (part_fault_switch),
       .fault_part_abort_o          (fault_part_abort),
       .fabric_fault_event_i        ('0),
-      .rx_fault_event_i            ('0),
+      .rx_fault_event_i            (rx_event_i),
+      .tx_fault_event_i            (tx_event_i),
       .fabric_fault_switch_done_i  (1'b1),
+      .fabric_fault_stale_i        (fabric_fault_stale_i),
+      .tx_fault_stale_i            (tx_fault_stale_i),
+      .rx_fault_stale_i            (rx_fault_stale_i),
       .fault_all_labels_o          (fault_all_labels_o),
       .fault_all_stagem_enable_o   (fault_all_stagem_enable_o),
       .fault_all_stage0_bypass_o   (fault_all_stage0_bypass_o),
       .fault_all_gen_o             (fault_all_gen_o),
       .fault_fabric_dead_o         (fault_fabric_dead_o),
+      .fault_fabric_stagem_fault_o (fault_fabric_stagem_fault),
       .fault_csr_criterion_fail_o  (fault_csr_criterion_fail),
       .fault_csr_cube0_lost_o      (fault_csr_cube0_lost),
       .fault_csr_overflow_o        (fault_csr_overflow),
@@ -126,6 +144,7 @@ module uk_ctrl_smoke_top
       .part_fabric_region_base_o  (part_fabric_region_base),
       .part_fabric_region_mask_o  (part_fabric_region_mask),
       .part_fault_region_valid_o  (part_fault_region_valid),
+      .part_fault_switch_o        (part_fault_switch),
       .fabric_part_drained_i      (1'b1),
       .fault_part_abort_i         (fault_part_abort),
       .tx_part_token_request_i    (tx_part_token_request_i),
@@ -178,9 +197,11 @@ module uk_ctrl_smoke_top
       .fault_csr_overflow_i        (fault_csr_overflow),
       .fault_csr_label_event_i     (fault_csr_label_event),
       .fabric_csr_firewall_i       (fabric_csr_firewall_i),
-      .fabric_csr_overflow_i       ('0),
+      .fabric_csr_overflow_i       (fabric_csr_overflow_i),
       .tx_csr_status_valid_i       (tx_status_valid_i),
-      .tx_csr_status_code_i        ('0)
+      .tx_csr_status_code_i        (tx_status_code_i),
+      .tx_csr_event_i              (tx_event_i),
+      .rx_csr_event_i              (rx_event_i)
   );
 
 endmodule
