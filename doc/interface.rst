@@ -100,8 +100,7 @@ Per-port signals are packed arrays indexed by port number (``[NumPorts-1:0]``).
      - 1
      - level interrupt
 
-No port accepts a transfer while reset is asserted or during the first cycle after the
-synchronized reset is released: ``tx_tile_tready_o`` and ``apb_pready_o`` stay low.
+Reset is described in its own section below.
 
 Ingress
 =======
@@ -155,6 +154,16 @@ must discard such a packet, and the block delivers a good copy later by retransm
 Per source and destination pair, good packets are delivered exactly once and in ingress
 order unless the pair is reported unreachable. Packets from different sources reach one
 egress in an order that is free.
+
+Every egress output (``tvalid``, ``tdata``, ``tlast``, ``tid`` and ``tuser``) comes
+straight from a flop, and all five change together. ``tile_rx_tready_i`` reaches flops
+only, so the consumer may drive it late in the cycle. A beat that is valid stays valid
+and unchanged until it is taken.
+
+The receiver counts one overflow event (``LINK_EVENT`` bit 11 of its port) for every flit
+that reaches its full input FIFO. Such a flit is dropped without a credit, and the
+sender's watchdog restores the credit. A packet that lost a flit this way ends with
+``tuser[0]`` set and is delivered again by retransmission.
 
 Links and flits
 ===============
@@ -273,7 +282,8 @@ Latency
 =======
 
 Zero-load latency is counted from the cycle in which the first ingress beat is valid to
-the cycle in which the first egress beat is valid.
+the cycle in which the first egress beat is valid. It must be at most 18 cycles with the
+stage-m boxes bypassed and 20 with them enabled.
 
 End-to-end protocol
 ===================
@@ -342,3 +352,64 @@ and is retired by a unicast acknowledgment.
 
 These rules are checked by the protocol models (``make model``); see
 ``doc/protocol.rst``.
+
+Registers
+=========
+
+The APB4 slave, its register map, its errors and the outcome of every access that meets
+a hardware update in the same cycle are given in the register note. One rule there
+protects the fault handling and is repeated here. The credit watchdog is the only thing
+that ends a worm whose tail was lost on an injection link, and a stage-m switch waits
+for that worm. Software therefore cannot turn the watchdog off while faults are in use:
+
+* a ``CFG_COMMIT`` that would make the watchdog limit 0 is refused with ``PSLVERR`` while
+  a label, a box fault or ``STAGEM_FORCE`` is committed or a label, stage-m enable or
+  stage-0 bypass is published;
+* a ``FAULT_COMMIT`` that would commit a label, a box fault or ``STAGEM_FORCE`` is
+  refused with ``PSLVERR`` while the watchdog limit in use is 0.
+
+Labels that the fault manager makes from error counts are taken whatever the watchdog
+limit.
+
+Reset
+=====
+
+There is one clock and one reset. ``rst_ni`` is asynchronous and active low. Its
+assertion resets every flop of the block at once, with no clock running. Its release is
+synchronized inside the block. Counting rising edges of ``clk_i`` from the release of
+``rst_ni``, the block leaves reset on the 2nd edge and opens its ports on the 3rd. From
+the assertion of ``rst_ni`` up to that 3rd edge:
+
+* ``tx_tile_tready_o`` and ``apb_pready_o`` are low, so no ingress beat and no APB
+  transfer completes. The cycle after the 3rd edge accepts both. An APB transfer whose
+  setup phase started earlier completes normally in that cycle, because the address is
+  decoded again in every selected cycle;
+* ``rx_tile_tvalid_o``, ``tx_tile_status_valid_o`` and ``irq_o`` are low;
+* ``PSLVERR`` and ``PRDATA`` have no meaning while ``apb_pready_o`` is low.
+
+A reset in mid-traffic loses everything in flight. A packet that was leaving an egress
+stops without its last beat, and the consumer must discard such a partial packet. After
+reset the state is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - state after reset
+   * - registers
+     - every register at the reset value of the register map, shadow and active copies
+       alike; no labels, all partition masks 0x3F (one partition of all ports);
+       ``STAGE0_ACTIVE`` all ones; counts, event records, link event bits, interrupt
+       status and interrupt enables 0, so ``irq_o`` is low
+   * - commands
+     - a partition command or fault commit in progress is dropped with nothing switched
+       and nothing reported; ``PART_STATUS`` reads 0
+   * - fault manager
+     - no labels, every generation 0, every stage-m box bypassed and every stage-0 box in
+       the path, no unreachable pairs
+   * - receiver, per port
+     - both input FIFOs empty with all credits at their senders, no packet open, egress
+       register empty, answer queue empty, expected unicast number 0 and no valid
+       multicast number for every source, no event pulses and no previous-generation
+       head
+

@@ -15,23 +15,27 @@ Each VC has its own credited FIFO (``uk_fifo``), four entries for data and two f
 acknowledgments. Framing and data parity are checked as a flit arrives. A flit whose
 framing parity fails is not written and returns no credit. A data parity failure sets the
 entry's poison bit, and a head stored with poison is later dropped with its worm. Either
-failure gives one parity event on ``rx_fault_event_o``.
+failure gives one parity event on ``rx_fault_event_o``. A flit with good framing that
+finds its FIFO full is dropped without a credit and gives one overflow event.
 
 The data FIFO head feeds a small state machine with three states:
 
 * ``RxIdle`` waits for a head. It pops stray body and tail flits.
-* ``RxDeliver`` moves payload words through a one-word hold register to the egress.
+* ``RxDeliver`` moves payload words through a one-word hold register and the egress
+  register to the tile.
 * ``RxDrop`` pops a refused worm up to its tail.
 
 The last payload word is only known when the CRC tail arrives, so we keep one word in the
-hold register and present it when the flit behind it is at the FIFO head. If that flit is
-the tail, the beat goes out with ``tlast`` and the CRC result on ``tuser[0]``. The tail is
+hold register and pass it on when the flit behind it is at the FIFO head. If that flit is
+the tail, the beat goes on with ``tlast`` and the CRC result for ``tuser[0]``. The tail is
 popped in the same cycle as the last beat, and the next head is checked in the cycle
 after, so the FIFO is popped in every cycle of a back-to-back stream.
 
-``tvalid``, ``tlast`` and ``tuser[0]`` are decoded from flops (FIFO head, hold register,
-answer queue count and the running CRC) in the cycle they are presented. Their cone is a
-FIFO read, a 32-bit compare and a few gates, and the port budget must allow for it.
+The beat then goes through the egress register, which drives every tile output. The
+register loads whenever it is empty or the tile takes its beat, so it costs one cycle of
+latency and no throughput. We added it to keep the FIFO read and the 32-bit CRC compare
+out of the tile's input budget. The packet's answer is queued when the last beat enters
+the egress register, not when the tile takes it.
 
 Header check
 ============
@@ -154,10 +158,22 @@ Status
      - a multicast flit is in the data FIFO, or a multicast worm is being delivered or
        dropped
    * - ``rx_fault_event_o``
-     - parity and misroute pulses, registered, watchdog always 0
+     - parity, misroute and overflow pulses, registered, watchdog always 0
+   * - ``rx_fault_stale_o``
+     - a head whose generation field equals ``fault_rx_gen_i - 1`` (modulo 4) waits in
+       either FIFO, not yet checked
 
 A data head and an acknowledgment can both be misrouted in one cycle. Misroutes therefore
-wait in a two-bit saturating count and are reported one per cycle.
+wait in a two-bit saturating count and are reported one per cycle. Only one flit arrives
+per cycle, so overflow and parity pulses each follow their flit by exactly one cycle.
+
+The fault manager holds back a partition's next generation bump while
+``rx_fault_stale_o`` of one of its ports is set, so a head is never checked against a
+generation two bumps past its own. We keep a count of waiting heads per generation value
+for each FIFO. A data head leaves its FIFO only through the header check and an
+acknowledgment only through the hand-over to the tx, so the count of a generation falls
+in exactly the cycle its head is checked. The output is a multiplexer over these counts,
+with ``fault_rx_gen_i`` as its only input path.
 
 Results
 =======
@@ -169,25 +185,28 @@ Results
      - target
      - measured
    * - head on ``fabric_rx_flit_i`` to first ``tvalid``, zero load
-     - 3 cycles at most
-     - 3 cycles
+     - 4 cycles at most
+     - 4 cycles
    * - 40 back-to-back 16-word packets, first to last beat
      - 718 cycles (18 flits per packet)
      - 718 cycles
 
 Both figures were measured by the smoke test (``make -C dv/unit/ni_rx_smoke``), which runs
-in Verilator with the bound checker at ``NumPorts = 8`` and, with ``NI_RX_PORTS=64
-NI_RX_INDEX=37``, at 64 ports. The same run compares the receiver with a model written from
-the specification under random corruption on both VCs, random back-pressure on ``tready``
-and on the answer queue, a full answer queue, reset in mid-traffic, multicast answers and
-two misroutes in one cycle.
+in Verilator with the bound checker at ``NumPorts = 64`` and ``PortIndex = 37``. The
+receiver budget grew from 3 to 4 cycles with the egress register. The block's zero-load
+latency targets (18 and 20 cycles) are measured at the top level by ``test_perf``. The
+same run compares the receiver with a model written from the specification under random
+corruption on both VCs, random back-pressure on ``tready`` and on the answer queue, a
+full answer queue, reset in mid-traffic, multicast answers, two misroutes in one cycle,
+flits sent into a full FIFO, and heads of the previous generation waiting on either VC.
 
 Open points
 ===========
 
-* The receiver has no overflow event. A flit that reaches a full FIFO is dropped without
-  a credit, and only the sender's watchdog sees the loss.
 * A multicast head is checked with the ``bcast`` mask applied to ``dest``, following the
   misroute rule, rather than ``dest`` against ``PortIndex`` alone.
 * The order state costs 768 flops per port at 64 ports. It has not been through ``make
   synth`` yet.
+* The acknowledgment FIFO is popped in every cycle that it holds a flit and takes at most
+  one flit per cycle, so it never overflows. Only the data FIFO's overflow event is
+  exercised by the tests.

@@ -11,12 +11,17 @@ its value, and an action bit (a commit or go) whose strobe is low does nothing.
 The configuration that the network uses is held in two copies. Software writes a shadow
 register, and the shadow is copied to the active state by a commit. Shadow registers read
 back the shadow value, which may differ from the state in use. The state in use is read
-from separate read-only registers where the map provides one. The five timer and
-threshold registers have no read-only copy, so the value in use is the shadow value of
-the last ``CFG_COMMIT``.
+from separate read-only registers (table below). Read data and ``PSLVERR`` reflect the
+state in the access phase of the transfer, and a write takes effect in the edge that
+ends its access phase.
 
 Register map
 ============
+
+Addresses are byte offsets from the block's APB base. The access column uses RW (read and
+write), RO (read only), WO (write only, reads as 0), RW1C (a written 1 clears the bit) and
+RC (a read returns the value and then clears it). A shadow register belongs to the commit
+named beside it.
 
 .. list-table::
    :header-rows: 1
@@ -99,11 +104,12 @@ Register map
    * - 0x058
      - ``STAGEM_ACTIVE``
      - RO
-     - stage-m boxes that the fabric has in the path now
+     - stage-m boxes that the fabric has in the path now. Reset 0.
    * - 0x05C
      - ``STAGE0_ACTIVE``
      - RO
-     - stage-0 boxes that the fabric has in the path now (1 means in the path)
+     - stage-0 boxes that the fabric has in the path now (1 means in the path). Reset
+       all ones.
    * - 0x060
      - ``CRITERION_FAIL``
      - RO
@@ -112,18 +118,21 @@ Register map
      - ``FAULT_STATUS``
      - RO
      - bit 0 cube_0 lost, bit 1 label overflow. Reset 0.
+   * - 0x06C
+     - ``OVERFLOW_EVENT``
+     - RC
+     - box FIFO overflow record, same layout as ``FIREWALL_EVENT``. Reset 0.
    * - 0x070
      - ``IRQ_STATUS``
      - RW1C
-     - bit 0 firewall event, bit 1 label event, bit 2 label overflow, bit 3 partition
-       command done, bit 4 partition command error, bit 5 ingress status event. Reset 0.
+     - one bit per interrupt source (table below). Reset 0.
    * - 0x074
      - ``IRQ_ENABLE``
      - RW
-     - same bits as ``IRQ_STATUS``. Reset 0.
+     - [7:0] same bits as ``IRQ_STATUS``. Reset 0.
    * - 0x078
      - ``FIREWALL_EVENT``
-     - RO, cleared on read
+     - RC
      - bit 31 valid, [18:16] stage, [12:8] box, bit 4 input, [3:0] count of later events,
        saturating at 15. Reset 0.
    * - 0x080 + 4a
@@ -134,6 +143,34 @@ Register map
      - ``LABEL[a]``
      - RO
      - published label a, same layout as ``SW_LABEL``. Reset 0.
+   * - 0x0D0
+     - ``LINK_EVENT_PORTS_LO``
+     - RO
+     - bit p is set while ``LINK_EVENT[p]`` is nonzero, ports 0 to 31. Reset 0.
+   * - 0x0D4
+     - ``LINK_EVENT_PORTS_HI``
+     - RO
+     - bit p - 32 is set while ``LINK_EVENT[p]`` is nonzero, ports 32 to 63. Reset 0.
+   * - 0x0E0
+     - ``WATCHDOG_LIMIT_ACTIVE``
+     - RO
+     - watchdog limit in use, layout of ``WATCHDOG_LIMIT``. Reset 512.
+   * - 0x0E4
+     - ``RETRANS_TIMEOUT_ACTIVE``
+     - RO
+     - retransmission timeout in use. Reset 1024.
+   * - 0x0E8
+     - ``RETRY_LIMIT_ACTIVE``
+     - RO
+     - retry limit in use. Reset 0.
+   * - 0x0EC
+     - ``FAULT_THRESHOLD_ACTIVE``
+     - RO
+     - fault threshold in use. Reset 4.
+   * - 0x0F0
+     - ``LEAK_PERIOD_ACTIVE``
+     - RO
+     - leak period in use. Reset 4096.
    * - 0x100 + 4p
      - ``PART_MASK[p]``, p = 0 to 63
      - RW, shadow of ``PART_CMD``
@@ -144,12 +181,76 @@ Register map
      - active free-bit mask of port p. Reset 0x3F.
    * - 0x300 + 4p
      - ``STATUS_COUNT[p]``
-     - RO, cleared on read
-     - [15:0] ingress status reports of port p, saturating at 0xFFFF. Reset 0.
+     - RC
+     - [15:0] packets of port p refused at the ingress (status codes 1 and 2), [31:16]
+       packets of port p reported with any other code. Each half saturates at 0xFFFF.
+       Reset 0.
+   * - 0x500 + 4p
+     - ``LINK_EVENT[p]``
+     - RW1C
+     - events on the injection link of port p in [3:0] and on its ejection link in
+       [11:8], each as bit 0 parity, bit 1 misroute, bit 2 watchdog, bit 3 overflow.
+       Reset 0.
 
 Bits that are not listed read as 0 and ignore writes. The write-only registers read as 0.
-At sizes below 64 ports, the per-port registers above the last port and the box bits
-above the last box are unmapped or read as 0.
+At sizes below 64 ports, the per-port registers above the last port are unmapped, and
+the box and port bits above the last box or port read as 0.
+
+.. list-table:: Interrupt sources (``IRQ_STATUS`` and ``IRQ_ENABLE``)
+   :header-rows: 1
+
+   * - bit
+     - set by
+   * - 0
+     - a firewall drop in any box (the event that ``FIREWALL_EVENT`` records)
+   * - 1
+     - a commit or a fault-manager update that changes a published label
+   * - 2
+     - a label that the fault manager cannot hold (label overflow)
+   * - 3
+     - a partition command that ends without error
+   * - 4
+     - a partition command that ends with an error
+   * - 5
+     - an ingress status report on any port
+   * - 6
+     - an injection or ejection link event on any port (the events of ``LINK_EVENT``)
+   * - 7
+     - a flit dropped at a full box FIFO (the event that ``OVERFLOW_EVENT`` records)
+
+``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and is a level. A source sets its bit
+in the cycle after its event reaches the register block, whether or not the bit is
+enabled.
+
+Shadow and active state
+=======================
+
+.. list-table::
+   :header-rows: 1
+
+   * - shadow
+     - taken by
+     - state in use read from
+   * - ``WATCHDOG_LIMIT`` to ``LEAK_PERIOD``
+     - ``CFG_COMMIT``
+     - ``WATCHDOG_LIMIT_ACTIVE`` to ``LEAK_PERIOD_ACTIVE``
+   * - ``PART_MASK[p]``
+     - ``PART_CMD`` with go, for the ports of its region
+     - ``PART_MASK_ACTIVE[p]``
+   * - ``SW_LABEL[a]``
+     - ``FAULT_COMMIT``
+     - ``LABEL[a]``
+   * - ``STAGEM_FORCE``, ``STAGEM_BOX_FAULT``
+     - ``FAULT_COMMIT``
+     - ``STAGEM_ENABLE`` (the result, not the copy)
+   * - ``STAGE0_BOX_FAULT``
+     - ``FAULT_COMMIT``
+     - ``STAGE0_BYPASS``
+
+A ``CFG_COMMIT`` copies all five shadows in the edge that completes its write, so the
+``_ACTIVE`` registers read the new values from the next access on. A write to a shadow
+register is never refused for its value. The watchdog rule below is applied at the
+commit.
 
 Errors
 ======
@@ -159,9 +260,38 @@ The slave answers ``PSLVERR`` and changes nothing in these cases:
 - an address that is not in the map, including one that is not word aligned;
 - a write to a read-only register;
 - a write with ``PPROT[0]`` low (an unprivileged access);
-- a write to ``PART_MASK`` or ``PART_CMD`` while ``PART_STATUS`` shows busy.
+- a write to ``PART_MASK``, ``PART_TIMEOUT`` or ``PART_CMD`` while ``PART_STATUS`` shows
+  busy;
+- a ``CFG_COMMIT`` or ``FAULT_COMMIT`` refused by the watchdog rule below.
 
-Reads by unprivileged masters are allowed.
+Reads by unprivileged masters are allowed, and a clearing read clears whatever its
+privilege. A commit or go whose action bit is written as 0 is not an error and does
+nothing.
+
+Watchdog and faults
+===================
+
+A stage-m box is switched into or out of the path only at a worm boundary. If the tail of
+a worm is lost on an injection link, only the credit watchdog of that link ends the worm,
+so with a watchdog limit of 0 the switch would wait for ever. The block therefore never
+lets the watchdog be off while faults are in use:
+
+- A ``CFG_COMMIT`` whose ``WATCHDOG_LIMIT`` shadow is 0 is refused while faults are in
+  use.
+- A ``FAULT_COMMIT`` is refused while ``WATCHDOG_LIMIT_ACTIVE`` is 0 and the fault shadow
+  holds a label, a stage-m or stage-0 box fault bit, or ``STAGEM_FORCE``.
+
+A label counts only when the fault manager would hold it, which is when its valid bit is
+set and its stage lies between 1 and m. ``STAGEM_FORCE`` counts because it switches
+stage-m boxes too. Faults are in use when the last ``FAULT_COMMIT`` that was taken held
+any of these, or when a ``LABEL`` register has its valid bit set, or when
+``STAGEM_ENABLE`` or ``STAGE0_BYPASS`` is nonzero. The published registers lag a commit
+(see below), so after a commit that clears every fault the watchdog can be turned off
+once ``LABEL``, ``STAGEM_ENABLE`` and ``STAGE0_BYPASS`` read 0.
+
+Labels that the fault manager makes from error counts are not refused. A parity or
+misroute label made while the watchdog is off can therefore still start a stage-m switch
+that waits for ever, and software that runs with the watchdog off must accept that.
 
 Partition commands
 ==================
@@ -171,14 +301,15 @@ the new masks into ``PART_MASK`` for every port of the region and then writes
 ``PART_CMD`` with the region and bit 31 set. A region is the set of ports p with
 ``(p & ~mask) == (base & ~mask)``. The command is accepted when the region is a union of
 whole current partitions and of whole new partitions, and when every new mask leaves
-bit 0 free. Otherwise it ends with error code 1 and nothing changes.
+bit 0 free. Otherwise it ends with error code 1 and nothing changes. An accepted command
+holds the ingress of the region, waits until the region is drained, switches the region's
+masks, enables and generations, and releases the ingress. Ports outside the region are
+never held.
 
 ``PART_STATUS`` shows busy from the go until the result is visible, so software can poll
 for busy low and then read done and error. Done and error stay set until the next go.
-Counting rising clock edges from the one that completes the ``PART_CMD`` write, the active
-masks and forced-straight boxes change on the 3rd edge and done or error is set on the
-5th. Commands are taken without quiescing traffic in this release, so software must stop
-traffic in the region first.
+While busy, the shadow masks, the timeout and the command cannot be written (see
+Errors). ``CFG_COMMIT`` and ``FAULT_COMMIT`` are taken while a command is busy.
 
 .. list-table:: Partition command error codes
    :header-rows: 1
@@ -188,7 +319,18 @@ traffic in the region first.
    * - 0
      - no error
    * - 1
-     - the region does not hold whole current and new partitions, or a new mask fixes bit 0
+     - region rejected: the region does not hold whole current and new partitions, or a
+       new mask fixes bit 0
+   * - 2
+     - timeout: the region did not drain within ``PART_TIMEOUT`` cycles, nothing switched
+   * - 3
+     - aborted: a fault label inside the region arrived before the switch, nothing
+       switched
+
+A label that reaches the fault manager while a command waits for its region to drain,
+from a ``FAULT_COMMIT`` or from the error counts, aborts that command when the label
+covers a link of the region. Once the masks have switched, a command is no longer
+aborted.
 
 Fault configuration
 ===================
@@ -198,9 +340,9 @@ the fault manager, which publishes labels, stage-m enables, stage-0 bypasses, de
 and generations to every port in the same cycle. Counting rising clock edges from the one
 that completes the ``FAULT_COMMIT`` write, the published state changes on the 4th edge
 and ``CRITERION_FAIL`` on the 6th. A change of the active partition masks republishes the
-same way, so enables and generations follow a partition command on the 6th edge after
-its ``PART_CMD`` write. The control unit test ``test_publication_latency`` measures these
-numbers (``make test-units``).
+same way, so enables and generations follow a change of ``PART_MASK_ACTIVE`` on the 3rd
+edge after it. The control unit test ``test_publication_latency`` measures these
+numbers (``make test``).
 
 - A label is held only when its valid bit is set and its stage lies between 1 and m.
   Any other label reads back from ``LABEL`` as 0.
@@ -225,25 +367,64 @@ numbers (``make test-units``).
 leaves free being ignored. Such a pair leaves some source and destination with both the
 primary and the secondary path cut.
 
-Label overflow and automatic labels are not built in this release. ``FAULT_STATUS`` bit
-1 and ``IRQ_STATUS`` bit 2 therefore stay 0.
+``FAULT_STATUS`` bit 1 is set when the fault manager has a label to add and all eight
+entries are taken. The link is still purged, and pairs across it depend on software.
+
+Event registers
+===============
+
+``FIREWALL_EVENT`` and ``OVERFLOW_EVENT`` each keep the first event after they were last
+read and count the later ones. The record takes an event one cycle after the fabric
+reports it. When several box inputs report in one cycle, the lowest stage is recorded,
+then the lowest box input (box in [12:8], input in bit 4), and the others are counted.
+
+``LINK_EVENT[p]`` collects the events of the two links that belong to port p. The
+injection link carries flits from the port's transmitter into the fabric and the
+ejection link carries them out to its receiver. Parity and misroute are reported by the
+receiving end of the link, watchdog by the sending end, and overflow (a flit dropped at a
+full FIFO) by the receiving end. Labels never cover these links, so these bits and
+interrupt bit 6 are how software learns of a fault on them. Events on the links inside
+the fabric go to the fault manager and appear as labels.
 
 Hardware updates and software writes
 ====================================
 
 Where hardware and software meet on one field in the same cycle, nothing is lost:
 
-- ``IRQ_STATUS``: an event in the cycle of a write-one-to-clear of the same bit leaves
-  the bit set.
-- ``FIREWALL_EVENT``: the record takes a firewall report one cycle after the fabric
-  gives it. A report that reaches the record in the cycle of the clearing read (given in
-  the setup cycle of that read) starts a new record. When several boxes report in one
-  cycle, the lowest stage is recorded, then the lowest box input, and the others are
-  counted.
-- ``STATUS_COUNT``: a report in the cycle of the clearing read starts the new count at 1.
-- ``FAULT_STATUS`` bit 1 is cleared by clearing ``IRQ_STATUS`` bit 2, and an overflow in
-  that cycle keeps it set.
-- Shadow registers are written only by software. The active copies are written only by
-  their commit, so a shadow write never races with the hardware.
+.. list-table::
+   :header-rows: 1
 
-``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and is a level.
+   * - register
+     - in the same cycle as
+     - outcome
+   * - ``IRQ_STATUS``
+     - a write-one-to-clear and a new event of the same bit
+     - the bit stays set
+   * - ``LINK_EVENT[p]``
+     - a write-one-to-clear and a new event of the same bit
+     - the bit stays set
+   * - ``STATUS_COUNT[p]``
+     - the clearing read and a report of port p
+     - the read returns the count before the report, and the half of that report starts
+       again at 1
+   * - ``FIREWALL_EVENT``, ``OVERFLOW_EVENT``
+     - the clearing read and an event reaching the record (reported by the fabric in the
+       setup cycle of the read)
+     - the read returns the old record and the event starts a new one
+   * - ``FAULT_STATUS`` bit 1
+     - the write that clears ``IRQ_STATUS`` bit 2 and a new overflow
+     - the bit stays set
+   * - active configuration
+     - ``CFG_COMMIT`` and a running partition command
+     - the commit is taken, and the command goes on with the new values
+   * - fault manager
+     - ``FAULT_COMMIT`` and a running partition command
+     - the commit is taken, and a new label inside the command's region aborts it
+       (error code 3) if the region has not switched yet
+   * - fault manager
+     - a ``FAULT_COMMIT`` while the previous one is still being published
+     - both are applied in order, and the published state ends at the second
+
+``FAULT_STATUS`` bit 1 is cleared only by clearing ``IRQ_STATUS`` bit 2. Shadow
+registers are written only by software, so a shadow write never races with the
+hardware.

@@ -39,6 +39,13 @@
 #define UK_CFG_COMMIT                0x024u
 #define UK_CFG_COMMIT_GO             0x00000001u
 
+/* CONFIGURATION IN USE */
+#define UK_WATCHDOG_LIMIT_ACTIVE     0x0E0u
+#define UK_RETRANS_TIMEOUT_ACTIVE    0x0E4u
+#define UK_RETRY_LIMIT_ACTIVE        0x0E8u
+#define UK_FAULT_THRESHOLD_ACTIVE    0x0ECu
+#define UK_LEAK_PERIOD_ACTIVE        0x0F0u
+
 /* PARTITIONS */
 #define UK_PART_CMD                  0x030u
 #define UK_PART_CMD_BASE_SHIFT       0u
@@ -53,7 +60,10 @@
 #define UK_PART_STATUS_ERROR         0x00000004u
 #define UK_PART_STATUS_CODE_SHIFT    8u
 #define UK_PART_STATUS_CODE_MASK     0x00000300u
-#define UK_PART_ERROR_INVALID        1u
+#define UK_PART_ERROR_NONE           0u
+#define UK_PART_ERROR_REJECTED       1u
+#define UK_PART_ERROR_TIMEOUT        2u
+#define UK_PART_ERROR_ABORTED        3u
 
 #define UK_PART_TIMEOUT              0x038u
 #define UK_PART_TIMEOUT_MASK         0x0000FFFFu
@@ -108,7 +118,9 @@
 #define UK_IRQ_PART_DONE             0x00000008u
 #define UK_IRQ_PART_ERROR            0x00000010u
 #define UK_IRQ_STATUS_EVENT          0x00000020u
-#define UK_IRQ_ALL                   0x0000003Fu
+#define UK_IRQ_LINK_EVENT            0x00000040u
+#define UK_IRQ_FIFO_OVERFLOW         0x00000080u
+#define UK_IRQ_ALL                   0x000000FFu
 
 /* EVENTS, CLEARED ON READ */
 #define UK_FIREWALL_EVENT            0x078u
@@ -121,7 +133,27 @@
 #define UK_FIREWALL_EVENT_MORE_SHIFT 0u
 #define UK_FIREWALL_EVENT_MORE_MASK  0x0000000Fu
 
+/* Box FIFO overflow record, layout of UK_FIREWALL_EVENT */
+#define UK_OVERFLOW_EVENT            0x06Cu
+
 #define UK_STATUS_COUNT(p)           (0x300u + 4u * (unsigned)(p))
-#define UK_STATUS_COUNT_MASK         0x0000FFFFu
+#define UK_STATUS_COUNT_REFUSED_SHIFT 0u
+#define UK_STATUS_COUNT_REFUSED_MASK 0x0000FFFFu
+#define UK_STATUS_COUNT_ABORTED_SHIFT 16u
+#define UK_STATUS_COUNT_ABORTED_MASK 0xFFFF0000u
+
+/* LINK EVENTS, WRITE ONE TO CLEAR */
+#define UK_LINK_EVENT(p)             (0x500u + 4u * (unsigned)(p))
+#define UK_LINK_EVENT_INJECTION_SHIFT 0u
+#define UK_LINK_EVENT_EJECTION_SHIFT 8u
+#define UK_LINK_EVENT_PARITY         0x1u
+#define UK_LINK_EVENT_MISROUTE       0x2u
+#define UK_LINK_EVENT_WATCHDOG       0x4u
+#define UK_LINK_EVENT_OVERFLOW       0x8u
+#define UK_LINK_EVENT_ALL            0x00000F0Fu
+
+/* Bit p: LINK_EVENT(p) is nonzero */
+#define UK_LINK_EVENT_PORTS_LO       0x0D0u
+#define UK_LINK_EVENT_PORTS_HI       0x0D4u
 
 #endif
