@@ -190,38 +190,38 @@ module uk_csr
     decode_index = AddrWidth'(apb_paddr_i[7:2]);
     decode_reg   = REG_NONE;
     case (word_addr)
-      AddrId:             decode_reg = REG_ID;
-      AddrParam:          decode_reg = REG_PARAM;
-      AddrWatchdogLimit:  decode_reg = REG_WATCHDOG_LIMIT;
-      AddrRetransTimeout: decode_reg = REG_RETRANS_TIMEOUT;
-      AddrRetryLimit:     decode_reg = REG_RETRY_LIMIT;
-      AddrFaultThreshold: decode_reg = REG_FAULT_THRESHOLD;
-      AddrLeakPeriod:     decode_reg = REG_LEAK_PERIOD;
-      AddrCfgCommit:      decode_reg = REG_CFG_COMMIT;
-      AddrPartCmd:        decode_reg = REG_PART_CMD;
-      AddrPartStatus:     decode_reg = REG_PART_STATUS;
-      AddrPartTimeout:    decode_reg = REG_PART_TIMEOUT;
-      AddrFaultCommit:    decode_reg = REG_FAULT_COMMIT;
-      AddrStagemForce:    decode_reg = REG_STAGEM_FORCE;
-      AddrStagemBoxFault: decode_reg = REG_STAGEM_BOX_FAULT;
-      AddrStage0BoxFault: decode_reg = REG_STAGE0_BOX_FAULT;
-      AddrStagemEnable:   decode_reg = REG_STAGEM_ENABLE;
-      AddrStage0Bypass:   decode_reg = REG_STAGE0_BYPASS;
-      AddrStagemActive:   decode_reg = REG_STAGEM_ACTIVE;
-      AddrStage0Active:   decode_reg = REG_STAGE0_ACTIVE;
-      AddrCriterionFail:  decode_reg = REG_CRITERION_FAIL;
-      AddrFaultStatus:    decode_reg = REG_FAULT_STATUS;
-      AddrOverflowEvent:  decode_reg = REG_OVERFLOW_EVENT;
-      AddrIrqStatus:      decode_reg = REG_IRQ_STATUS;
-      AddrIrqEnable:      decode_reg = REG_IRQ_ENABLE;
-      AddrFirewallEvent:  decode_reg = REG_FIREWALL_EVENT;
-      AddrLinkEventPortsLow: decode_reg = REG_LINK_EVENT_PORTS_LOW;
-      AddrLinkEventPortsHigh: decode_reg = REG_LINK_EVENT_PORTS_HIGH;
-      AddrWatchdogLimitActive: decode_reg = REG_WATCHDOG_LIMIT_ACTIVE;
+      AddrId:                   decode_reg = REG_ID;
+      AddrParam:                decode_reg = REG_PARAM;
+      AddrWatchdogLimit:        decode_reg = REG_WATCHDOG_LIMIT;
+      AddrRetransTimeout:       decode_reg = REG_RETRANS_TIMEOUT;
+      AddrRetryLimit:           decode_reg = REG_RETRY_LIMIT;
+      AddrFaultThreshold:       decode_reg = REG_FAULT_THRESHOLD;
+      AddrLeakPeriod:           decode_reg = REG_LEAK_PERIOD;
+      AddrCfgCommit:            decode_reg = REG_CFG_COMMIT;
+      AddrPartCmd:              decode_reg = REG_PART_CMD;
+      AddrPartStatus:           decode_reg = REG_PART_STATUS;
+      AddrPartTimeout:          decode_reg = REG_PART_TIMEOUT;
+      AddrFaultCommit:          decode_reg = REG_FAULT_COMMIT;
+      AddrStagemForce:          decode_reg = REG_STAGEM_FORCE;
+      AddrStagemBoxFault:       decode_reg = REG_STAGEM_BOX_FAULT;
+      AddrStage0BoxFault:       decode_reg = REG_STAGE0_BOX_FAULT;
+      AddrStagemEnable:         decode_reg = REG_STAGEM_ENABLE;
+      AddrStage0Bypass:         decode_reg = REG_STAGE0_BYPASS;
+      AddrStagemActive:         decode_reg = REG_STAGEM_ACTIVE;
+      AddrStage0Active:         decode_reg = REG_STAGE0_ACTIVE;
+      AddrCriterionFail:        decode_reg = REG_CRITERION_FAIL;
+      AddrFaultStatus:          decode_reg = REG_FAULT_STATUS;
+      AddrOverflowEvent:        decode_reg = REG_OVERFLOW_EVENT;
+      AddrIrqStatus:            decode_reg = REG_IRQ_STATUS;
+      AddrIrqEnable:            decode_reg = REG_IRQ_ENABLE;
+      AddrFirewallEvent:        decode_reg = REG_FIREWALL_EVENT;
+      AddrLinkEventPortsLow:    decode_reg = REG_LINK_EVENT_PORTS_LOW;
+      AddrLinkEventPortsHigh:   decode_reg = REG_LINK_EVENT_PORTS_HIGH;
+      AddrWatchdogLimitActive:  decode_reg = REG_WATCHDOG_LIMIT_ACTIVE;
       AddrRetransTimeoutActive: decode_reg = REG_RETRANS_TIMEOUT_ACTIVE;
-      AddrRetryLimitActive: decode_reg = REG_RETRY_LIMIT_ACTIVE;
+      AddrRetryLimitActive:     decode_reg = REG_RETRY_LIMIT_ACTIVE;
       AddrFaultThresholdActive: decode_reg = REG_FAULT_THRESHOLD_ACTIVE;
-      AddrLeakPeriodActive: decode_reg = REG_LEAK_PERIOD_ACTIVE;
+      AddrLeakPeriodActive:     decode_reg = REG_LEAK_PERIOD_ACTIVE;
       default: begin
         if ((word_addr & 12'hFE0) == AddrSwLabel) begin
           decode_reg = REG_SW_LABEL;
@@ -517,8 +517,8 @@ module uk_csr
     fault_shadow_active = csr_fault_stagem_force_o || (csr_fault_stagem_box_fault_o != '0) ||
         (csr_fault_stage0_box_fault_o != '0);
     for (int unsigned label = 0; label < NumLabels; label++) begin
-      fault_shadow_active |= label_held(csr_fault_labels_o[label].valid,
-                                        csr_fault_labels_o[label].stage);
+      fault_shadow_active |=
+          label_held(csr_fault_labels_o[label].valid, csr_fault_labels_o[label].stage);
     end
     fault_in_use = fault_committed_q || (fault_csr_stagem_enable_i != '0) ||
         (fault_csr_stage0_bypass_i != '0);
@@ -653,54 +653,54 @@ module uk_csr
     apb_prdata_o = '0;
     if (!access_write_q) begin
       case (access_reg_q)
-        REG_ID:               apb_prdata_o = IdValue;
+        REG_ID:                     apb_prdata_o = IdValue;
         REG_PARAM: begin
           apb_prdata_o[7:0]   = 8'(NumPorts);
           apb_prdata_o[11:8]  = 4'(NumLabels);
           apb_prdata_o[15:12] = 4'(LogPorts);
         end
-        REG_WATCHDOG_LIMIT:   apb_prdata_o = 32'(cfg_shadow_q.watchdog_limit);
-        REG_RETRANS_TIMEOUT:  apb_prdata_o = 32'(cfg_shadow_q.retrans_timeout);
-        REG_RETRY_LIMIT:      apb_prdata_o = 32'(cfg_shadow_q.retry_limit);
-        REG_FAULT_THRESHOLD:  apb_prdata_o = 32'(cfg_shadow_q.fault_threshold);
-        REG_LEAK_PERIOD:      apb_prdata_o = 32'(cfg_shadow_q.leak_period);
+        REG_WATCHDOG_LIMIT:         apb_prdata_o = 32'(cfg_shadow_q.watchdog_limit);
+        REG_RETRANS_TIMEOUT:        apb_prdata_o = 32'(cfg_shadow_q.retrans_timeout);
+        REG_RETRY_LIMIT:            apb_prdata_o = 32'(cfg_shadow_q.retry_limit);
+        REG_FAULT_THRESHOLD:        apb_prdata_o = 32'(cfg_shadow_q.fault_threshold);
+        REG_LEAK_PERIOD:            apb_prdata_o = 32'(cfg_shadow_q.leak_period);
         REG_PART_STATUS: begin
           apb_prdata_o[0]   = command_busy;
           apb_prdata_o[1]   = part_done_q;
           apb_prdata_o[2]   = part_error_q;
           apb_prdata_o[9:8] = part_error_code_q;
         end
-        REG_PART_TIMEOUT:     apb_prdata_o = 32'(csr_part_timeout_o);
-        REG_STAGEM_FORCE:     apb_prdata_o = 32'(csr_fault_stagem_force_o);
-        REG_STAGEM_BOX_FAULT: apb_prdata_o[NumBoxes-1:0] = csr_fault_stagem_box_fault_o;
-        REG_STAGE0_BOX_FAULT: apb_prdata_o[NumBoxes-1:0] = csr_fault_stage0_box_fault_o;
-        REG_STAGEM_ENABLE:    apb_prdata_o[NumBoxes-1:0] = fault_csr_stagem_enable_i;
-        REG_STAGE0_BYPASS:    apb_prdata_o[NumBoxes-1:0] = fault_csr_stage0_bypass_i;
-        REG_STAGEM_ACTIVE:    apb_prdata_o[NumBoxes-1:0] = fabric_csr_stagem_active_i;
-        REG_STAGE0_ACTIVE:    apb_prdata_o[NumBoxes-1:0] = fabric_csr_stage0_active_i;
-        REG_CRITERION_FAIL:   apb_prdata_o = 32'(fault_csr_criterion_fail_i);
+        REG_PART_TIMEOUT:           apb_prdata_o = 32'(csr_part_timeout_o);
+        REG_STAGEM_FORCE:           apb_prdata_o = 32'(csr_fault_stagem_force_o);
+        REG_STAGEM_BOX_FAULT:       apb_prdata_o[NumBoxes-1:0] = csr_fault_stagem_box_fault_o;
+        REG_STAGE0_BOX_FAULT:       apb_prdata_o[NumBoxes-1:0] = csr_fault_stage0_box_fault_o;
+        REG_STAGEM_ENABLE:          apb_prdata_o[NumBoxes-1:0] = fault_csr_stagem_enable_i;
+        REG_STAGE0_BYPASS:          apb_prdata_o[NumBoxes-1:0] = fault_csr_stage0_bypass_i;
+        REG_STAGEM_ACTIVE:          apb_prdata_o[NumBoxes-1:0] = fabric_csr_stagem_active_i;
+        REG_STAGE0_ACTIVE:          apb_prdata_o[NumBoxes-1:0] = fabric_csr_stage0_active_i;
+        REG_CRITERION_FAIL:         apb_prdata_o = 32'(fault_csr_criterion_fail_i);
         REG_FAULT_STATUS: begin
           apb_prdata_o[0] = fault_csr_cube0_lost_i;
           apb_prdata_o[1] = overflow_sticky_q;
         end
-        REG_OVERFLOW_EVENT:   apb_prdata_o = overflow_record;
-        REG_IRQ_STATUS:       apb_prdata_o = 32'(irq_status_q);
-        REG_IRQ_ENABLE:       apb_prdata_o = 32'(irq_enable_q);
-        REG_FIREWALL_EVENT:   apb_prdata_o = firewall_record;
-        REG_SW_LABEL:         apb_prdata_o = label_to_word(csr_fault_labels_o[label_index]);
-        REG_LABEL:            apb_prdata_o = label_to_word(fault_csr_labels_i[label_index]);
-        REG_LINK_EVENT_PORTS_LOW: apb_prdata_o = port_event_summary[DataWidth-1:0];
-        REG_LINK_EVENT_PORTS_HIGH: apb_prdata_o = port_event_summary[2*DataWidth-1:DataWidth];
-        REG_WATCHDOG_LIMIT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.watchdog_limit);
+        REG_OVERFLOW_EVENT:         apb_prdata_o = overflow_record;
+        REG_IRQ_STATUS:             apb_prdata_o = 32'(irq_status_q);
+        REG_IRQ_ENABLE:             apb_prdata_o = 32'(irq_enable_q);
+        REG_FIREWALL_EVENT:         apb_prdata_o = firewall_record;
+        REG_SW_LABEL:               apb_prdata_o = label_to_word(csr_fault_labels_o[label_index]);
+        REG_LABEL:                  apb_prdata_o = label_to_word(fault_csr_labels_i[label_index]);
+        REG_LINK_EVENT_PORTS_LOW:   apb_prdata_o = port_event_summary[DataWidth-1:0];
+        REG_LINK_EVENT_PORTS_HIGH:  apb_prdata_o = port_event_summary[2*DataWidth-1:DataWidth];
+        REG_WATCHDOG_LIMIT_ACTIVE:  apb_prdata_o = 32'(csr_all_cfg_o.watchdog_limit);
         REG_RETRANS_TIMEOUT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.retrans_timeout);
-        REG_RETRY_LIMIT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.retry_limit);
+        REG_RETRY_LIMIT_ACTIVE:     apb_prdata_o = 32'(csr_all_cfg_o.retry_limit);
         REG_FAULT_THRESHOLD_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.fault_threshold);
-        REG_LEAK_PERIOD_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.leak_period);
-        REG_PART_MASK:        apb_prdata_o = 32'(csr_part_free_mask_o[port_index]);
-        REG_PART_MASK_ACTIVE: apb_prdata_o = 32'(part_csr_free_mask_i[port_index]);
-        REG_STATUS_COUNT:     apb_prdata_o = port_count_word;
-        REG_LINK_EVENT:       apb_prdata_o = port_event_word;
-        default:              apb_prdata_o = '0;
+        REG_LEAK_PERIOD_ACTIVE:     apb_prdata_o = 32'(csr_all_cfg_o.leak_period);
+        REG_PART_MASK:              apb_prdata_o = 32'(csr_part_free_mask_o[port_index]);
+        REG_PART_MASK_ACTIVE:       apb_prdata_o = 32'(part_csr_free_mask_i[port_index]);
+        REG_STATUS_COUNT:           apb_prdata_o = port_count_word;
+        REG_LINK_EVENT:             apb_prdata_o = port_event_word;
+        default:                    apb_prdata_o = '0;
       endcase
     end
   end

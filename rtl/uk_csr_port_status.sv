@@ -2,8 +2,8 @@
 module uk_csr_port_status
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
-    localparam int unsigned LogPorts = $clog2(NumPorts),
+    parameter  int unsigned NumPorts   = 64,
+    localparam int unsigned LogPorts   = $clog2(NumPorts),
     localparam int unsigned EventWidth = 2 * $bits(uk_link_event_t)  // injection, ejection
 ) (
     input logic clk_i,
@@ -16,14 +16,14 @@ module uk_csr_port_status
     input uk_link_event_t [NumPorts-1:0]                      rx_event_i,
 
     // SOFTWARE ACCESS
-    input  logic [       LogPorts-1:0] port_index_i,
-    input  logic                       count_clear_i,  // clearing read of STATUS_COUNT
-    input  logic                       event_clear_i,  // write of LINK_EVENT
-    input  logic [EventWidth-1:0]  event_clear_bits_i,
-    output logic [      DataWidth-1:0] count_word_o,
-    output logic [      DataWidth-1:0] event_word_o,
-    output logic [       NumPorts-1:0] event_ports_o,  // port has a link event bit set
-    output logic                       event_any_o  // some link event this cycle
+    input  logic [  LogPorts-1:0] port_index_i,
+    input  logic                  count_clear_i,       // clearing read of STATUS_COUNT
+    input  logic                  event_clear_i,       // write of LINK_EVENT
+    input  logic [EventWidth-1:0] event_clear_bits_i,
+    output logic [ DataWidth-1:0] count_word_o,
+    output logic [ DataWidth-1:0] event_word_o,
+    output logic [  NumPorts-1:0] event_ports_o,       // port has a link event bit set
+    output logic                  event_any_o          // some link event this cycle
 );
 
   localparam int unsigned CountWidth = 16;
@@ -88,7 +88,7 @@ module uk_csr_port_status
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      event_new[port] = {event_bits(rx_event_i[port]), event_bits(tx_event_i[port])};
+      event_new[port]   = {event_bits(rx_event_i[port]), event_bits(tx_event_i[port])};
       event_clear[port] = '0;
     end
     event_clear[port_index_i] = event_clear_i ? event_clear_bits_i : '0;

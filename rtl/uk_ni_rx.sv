@@ -2,8 +2,8 @@
 module uk_ni_rx
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts  = 64,
-    localparam int unsigned LogPorts  = $clog2(NumPorts)
+    parameter  int unsigned NumPorts = 64,
+    localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,11 +29,11 @@ module uk_ni_rx
     input  logic        tx_rx_ack_req_ready_i,
 
     // PARTITION CONTROL AND FAULTS
-    output logic                          rx_part_idle_o,
-    output logic                          rx_part_mcast_present_o,
-    input  logic           [GenWidth-1:0] fault_rx_gen_i,
-    output uk_link_event_t                rx_fault_event_o,
-    output logic                          rx_fault_stale_o  // unchecked head of the previous generation
+    output logic rx_part_idle_o,
+    output logic rx_part_mcast_present_o,
+    input logic [GenWidth-1:0] fault_rx_gen_i,
+    output uk_link_event_t rx_fault_event_o,
+    output logic rx_fault_stale_o  // unchecked head of the previous generation
 );
 
   localparam int unsigned AckQueueDepth = 4;
@@ -620,12 +620,12 @@ module uk_ni_rx
   // so a count falls exactly when its head has been checked.
   localparam int unsigned NumGens = 1 << GenWidth;
 
-  logic [NumGens-1:0][DataCountWidth-1:0] stale_data_count_q;
-  logic [NumGens-1:0][ AckCountWidth-1:0] stale_ack_count_q;
-  logic [ GenWidth-1:0]                   stale_gen;
-  logic                                   stale_data_push;
-  logic                                   stale_ack_push;
-  logic                                   stale_ack_pop;
+  logic [ NumGens-1:0][DataCountWidth-1:0] stale_data_count_q;
+  logic [ NumGens-1:0][ AckCountWidth-1:0] stale_ack_count_q;
+  logic [GenWidth-1:0]                     stale_gen;
+  logic                                    stale_data_push;
+  logic                                    stale_ack_push;
+  logic                                    stale_ack_pop;
 
   assign stale_data_push = link_data_push && !data_overflow && fabric_rx_flit_i.head;
   assign stale_ack_push  = link_ack_push && !ack_overflow && fabric_rx_flit_i.head;

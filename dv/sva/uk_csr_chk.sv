@@ -22,9 +22,9 @@ module uk_csr_chk
     input logic                       csr_fault_commit_o,
     input logic                       csr_part_command_valid_o,
     input logic                       part_csr_busy_i,
-    input logic    [      NumIrqs-1:0] irq_status_q,
-    input logic    [      NumIrqs-1:0] irq_enable_q,
-    input logic    [      NumIrqs-1:0] irq_clear,
+    input logic    [     NumIrqs-1:0] irq_status_q,
+    input logic    [     NumIrqs-1:0] irq_enable_q,
+    input logic    [     NumIrqs-1:0] irq_clear,
     input logic                       irq_o,
 
     // WATCHDOG AND FAULT RULE
@@ -137,7 +137,9 @@ module uk_csr_chk
     assert property ((tx_csr_event_i[port] != '0) || (rx_csr_event_i[port] != '0) |=>
         port_event_any[port]);
     a_bit_cleared_by_write :
-    assert property ($fell(port_event_any[port]) |-> $past(
+    assert property ($fell(
+        port_event_any[port]
+    ) |-> $past(
         link_event_write && 32'(port_index) == port
     ));
   end
@@ -147,6 +149,4 @@ endmodule
 bind uk_csr uk_csr_chk #(
     .NumPorts(NumPorts),
     .NumIrqs (NumIrqs)
-) u_csr_chk (
-    .*
-);
+) u_csr_chk (.*);

@@ -26,11 +26,11 @@ module uk_ni_rx_chk
     input uk_ack_req_t rx_tx_ack_req_o,
     input logic        tx_rx_ack_req_ready_i,
 
-    input logic                  rx_part_idle_o,
-    input logic                  rx_part_mcast_present_o,
-    input logic [  GenWidth-1:0] fault_rx_gen_i,
-    input uk_link_event_t        rx_fault_event_o,
-    input logic                  rx_fault_stale_o,
+    input logic                          rx_part_idle_o,
+    input logic                          rx_part_mcast_present_o,
+    input logic           [GenWidth-1:0] fault_rx_gen_i,
+    input uk_link_event_t                rx_fault_event_o,
+    input logic                          rx_fault_stale_o,
 
     // INTERNAL
     input logic [                1:0] state_q,
@@ -280,7 +280,7 @@ module uk_ni_rx_chk
       end
       if (data_accept) begin
         shadow_data_head_q[shadow_data_write_q] <= fabric_rx_flit_i.head;
-        shadow_data_gen_q[shadow_data_write_q]  <= fabric_rx_flit_i.data[GenWidth-1:0];
+        shadow_data_gen_q[shadow_data_write_q] <= fabric_rx_flit_i.data[GenWidth-1:0];
         shadow_data_write_q <= shadow_data_write_q + 1'b1;
       end
       if (ack_head_valid) begin
@@ -289,7 +289,7 @@ module uk_ni_rx_chk
       end
       if (ack_accept) begin
         shadow_ack_head_q[shadow_ack_write_q] <= fabric_rx_flit_i.head;
-        shadow_ack_gen_q[shadow_ack_write_q]  <= fabric_rx_flit_i.data[GenWidth-1:0];
+        shadow_ack_gen_q[shadow_ack_write_q] <= fabric_rx_flit_i.data[GenWidth-1:0];
         shadow_ack_write_q <= shadow_ack_write_q + 1'b1;
       end
     end

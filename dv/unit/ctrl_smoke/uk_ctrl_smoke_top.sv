@@ -35,22 +35,22 @@ module uk_ctrl_smoke_top
     output logic      [   LogPorts:0][ NumBoxes-1:0] part_fabric_forced_o,
 
     // UNIT INPUTS DRIVEN BY THE TESTBENCH
-    input  logic [NumBoxes-1:0]                    fabric_all_stagem_active_i,
-    input  logic [NumBoxes-1:0]                    fabric_all_stage0_active_i,
-    input  logic [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall_i,
-    input  logic [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow_i,
-    input  logic [NumPorts-1:0]                    tx_status_valid_i,
-    input  logic [NumPorts-1:0][StatusCodeWidth-1:0] tx_status_code_i,
-    input  uk_link_event_t [NumPorts-1:0]          tx_event_i,
-    input  uk_link_event_t [NumPorts-1:0]          rx_event_i,
-    input  logic [NumPorts-1:0]                    fabric_fault_stale_i,
-    input  logic [NumPorts-1:0]                    tx_fault_stale_i,
-    input  logic [NumPorts-1:0]                    rx_fault_stale_i,
-    input  logic [NumPorts-1:0]                    tx_part_token_request_i,
-    input  logic [NumPorts-1:0]                    tx_part_token_release_i,
-    output logic [NumPorts-1:0]                    part_tx_token_grant_o,
-    input  logic [NumPorts-1:0]                    fabric_part_mcast_present_i,
-    input  logic [NumPorts-1:0]                    rx_part_mcast_present_i
+    input  logic           [NumBoxes-1:0]                           fabric_all_stagem_active_i,
+    input  logic           [NumBoxes-1:0]                           fabric_all_stage0_active_i,
+    input  logic           [  LogPorts:0][       NumBoxes-1:0][1:0] fabric_csr_firewall_i,
+    input  logic           [  LogPorts:0][       NumBoxes-1:0][1:0] fabric_csr_overflow_i,
+    input  logic           [NumPorts-1:0]                           tx_status_valid_i,
+    input  logic           [NumPorts-1:0][StatusCodeWidth-1:0]      tx_status_code_i,
+    input  uk_link_event_t [NumPorts-1:0]                           tx_event_i,
+    input  uk_link_event_t [NumPorts-1:0]                           rx_event_i,
+    input  logic           [NumPorts-1:0]                           fabric_fault_stale_i,
+    input  logic           [NumPorts-1:0]                           tx_fault_stale_i,
+    input  logic           [NumPorts-1:0]                           rx_fault_stale_i,
+    input  logic           [NumPorts-1:0]                           tx_part_token_request_i,
+    input  logic           [NumPorts-1:0]                           tx_part_token_release_i,
+    output logic           [NumPorts-1:0]                           part_tx_token_grant_o,
+    input  logic           [NumPorts-1:0]                           fabric_part_mcast_present_i,
+    input  logic           [NumPorts-1:0]                           rx_part_mcast_present_i
 );
 
   logic      [  NumPorts-1:0][AddrWidth-1:0] csr_part_free_mask;
