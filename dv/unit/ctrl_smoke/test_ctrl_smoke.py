@@ -6,6 +6,8 @@ map, the routing rules and the reference criterion, not from the RTL.
 
 import os
 import random
+import re
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -47,8 +49,8 @@ IRQ_ENABLE = 0x074
 FIREWALL_EVENT = 0x078
 SW_LABEL = 0x080
 LABEL = 0x0A0
-LINK_EVENT_PORTS_LOW = 0x0D0
-LINK_EVENT_PORTS_HIGH = 0x0D4
+LINK_EVENT_PORTS_LO = 0x0D0
+LINK_EVENT_PORTS_HI = 0x0D4
 WATCHDOG_LIMIT_ACTIVE = 0x0E0
 RETRANS_TIMEOUT_ACTIVE = 0x0E4
 RETRY_LIMIT_ACTIVE = 0x0E8
@@ -59,6 +61,15 @@ PART_MASK_ACTIVE = 0x200
 STATUS_COUNT = 0x300
 LINK_EVENT = 0x500
 IRQ_ALL = 0xFF
+REGISTER_NAMES = [
+    "ID", "PARAM", "WATCHDOG_LIMIT", "RETRANS_TIMEOUT", "RETRY_LIMIT", "FAULT_THRESHOLD",
+    "LEAK_PERIOD", "CFG_COMMIT", "PART_CMD", "PART_STATUS", "PART_TIMEOUT", "FAULT_COMMIT",
+    "STAGEM_FORCE", "STAGEM_BOX_FAULT", "STAGE0_BOX_FAULT", "STAGEM_ENABLE", "STAGE0_BYPASS",
+    "STAGEM_ACTIVE", "STAGE0_ACTIVE", "CRITERION_FAIL", "FAULT_STATUS", "OVERFLOW_EVENT",
+    "IRQ_STATUS", "IRQ_ENABLE", "FIREWALL_EVENT", "SW_LABEL", "LABEL", "LINK_EVENT_PORTS_LO",
+    "LINK_EVENT_PORTS_HI", "WATCHDOG_LIMIT_ACTIVE", "RETRANS_TIMEOUT_ACTIVE",
+    "RETRY_LIMIT_ACTIVE", "FAULT_THRESHOLD_ACTIVE", "LEAK_PERIOD_ACTIVE", "PART_MASK",
+    "PART_MASK_ACTIVE", "STATUS_COUNT", "LINK_EVENT"]
 IRQ_LINK_EVENT = 1 << 6
 IRQ_FIFO_OVERFLOW = 1 << 7
 CFG_SHADOWS = [WATCHDOG_LIMIT, RETRANS_TIMEOUT, RETRY_LIMIT, FAULT_THRESHOLD, LEAK_PERIOD]
@@ -396,7 +407,7 @@ async def test_register_basics(dut):
         assert await bench.read(LABEL + 4 * index) == 0
     for addr, active in zip(CFG_SHADOWS, CFG_ACTIVE):
         assert await bench.read(active) == RW_RESET[addr][0], f"reset value of {active:#05x}"
-    for addr in (OVERFLOW_EVENT, FIREWALL_EVENT, LINK_EVENT_PORTS_LOW, LINK_EVENT_PORTS_HIGH,
+    for addr in (OVERFLOW_EVENT, FIREWALL_EVENT, LINK_EVENT_PORTS_LO, LINK_EVENT_PORTS_HI,
                  IRQ_STATUS, FAULT_STATUS, PART_STATUS):
         assert await bench.read(addr) == 0, f"reset value of {addr:#05x}"
 
@@ -438,8 +449,8 @@ async def test_register_basics(dut):
         _, error = await bench.access(PART_MASK + 4 * NUM_PORTS, False)
         assert error
     for addr in [ID, PARAM, PART_STATUS, STAGEM_ENABLE, CRITERION_FAIL, LABEL, FIREWALL_EVENT,
-                 OVERFLOW_EVENT, PART_MASK_ACTIVE, STATUS_COUNT, LINK_EVENT_PORTS_LOW,
-                 LINK_EVENT_PORTS_HIGH] + CFG_ACTIVE:
+                 OVERFLOW_EVENT, PART_MASK_ACTIVE, STATUS_COUNT, LINK_EVENT_PORTS_LO,
+                 LINK_EVENT_PORTS_HI] + CFG_ACTIVE:
         _, error = await bench.access(addr, True, 0)
         assert error, f"write to read-only {addr:#05x}"
     _, error = await bench.access(WATCHDOG_LIMIT, True, 77, privileged=False)
@@ -961,6 +972,27 @@ async def test_same_cycle_collisions(dut):
 
 
 @cocotb.test()
+async def test_register_header(dut):
+    """Every register address in the C header names the register of the same address here."""
+    header = (Path(__file__).resolve().parents[3] / "sw" / "uk_min_regs.h").read_text()
+    defines = {}
+    for name, value in re.findall(r"#define UK_(\w+?)(?:\(\w\))?\s+\(?(0x[0-9A-F]+)u", header):
+        defines.setdefault(name, int(value, 16))
+    expected = {name: value for name, value in globals().items()
+                if isinstance(value, int) and name.isupper() and name in REGISTER_NAMES}
+    missing = sorted(set(expected) - set(defines))
+    assert not missing, f"registers missing from the header: {missing}"
+    for name, address in expected.items():
+        assert defines[name] == address, f"UK_{name} is {defines[name]:#05x}, map {address:#05x}"
+    # Every named address in the header is mapped: it reads without an error.
+    bench = Bench(dut)
+    await bench.start()
+    for name, address in expected.items():
+        _, error = await bench.access(address, False)
+        assert not error, f"UK_{name} at {address:#05x} is not mapped"
+
+
+@cocotb.test()
 async def test_active_configuration(dut):
     """Shadow and active copies of the five timers read back apart until CFG_COMMIT."""
     bench = Bench(dut)
@@ -1112,8 +1144,8 @@ async def test_link_events(dut):
     await RisingEdge(dut.clk_i)
 
     summary = sum(1 << port for port in range(NUM_PORTS) if sticky[port])
-    assert await bench.read(LINK_EVENT_PORTS_LOW) == summary & 0xFFFFFFFF
-    assert await bench.read(LINK_EVENT_PORTS_HIGH) == summary >> 32
+    assert await bench.read(LINK_EVENT_PORTS_LO) == summary & 0xFFFFFFFF
+    assert await bench.read(LINK_EVENT_PORTS_HI) == summary >> 32
     for port in range(NUM_PORTS):
         assert await bench.read(LINK_EVENT + 4 * port) == sticky[port], f"port {port}"
     assert await bench.read(IRQ_STATUS) & IRQ_LINK_EVENT
@@ -1129,8 +1161,8 @@ async def test_link_events(dut):
     sticky[port] = 0
     assert await bench.read(LINK_EVENT + 4 * port) == 0
     summary &= ~(1 << port)
-    assert await bench.read(LINK_EVENT_PORTS_LOW) == summary & 0xFFFFFFFF
-    assert await bench.read(LINK_EVENT_PORTS_HIGH) == summary >> 32
+    assert await bench.read(LINK_EVENT_PORTS_LO) == summary & 0xFFFFFFFF
+    assert await bench.read(LINK_EVENT_PORTS_HI) == summary >> 32
 
     # An event in the cycle of its own clear keeps the bit.
     await bench.write(IRQ_STATUS, IRQ_ALL)
