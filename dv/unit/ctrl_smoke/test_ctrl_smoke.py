@@ -855,6 +855,19 @@ async def test_reset_mid_update(dut):
     bench = Bench(dut)
     await bench.start()
     for delay in (1, 2, 3):
+        # Status that a reset must clear
+        await bench.write(RETRY_LIMIT, 3)
+        await bench.write(CFG_COMMIT, 1)
+        await bench.write(IRQ_ENABLE, IRQ_ALL)
+        dut.tx_event_i.value = event_vector({5: 0b0010})
+        dut.rx_event_i.value = event_vector({NUM_PORTS - 1: 0b1000})
+        dut.tx_status_valid_i.value = 1 << 7
+        await RisingEdge(dut.clk_i)
+        dut.tx_event_i.value = 0
+        dut.rx_event_i.value = 0
+        dut.tx_status_valid_i.value = 0
+        await RisingEdge(dut.clk_i)
+        assert get(dut.irq_o)
         await bench.write(SW_LABEL, label_word(1, 0, 3, 9))
         await bench.write(STAGE0_BOX_FAULT, 1)
         for port in range(NUM_PORTS):
@@ -879,6 +892,11 @@ async def test_reset_mid_update(dut):
         assert await bench.read(PART_STATUS) == 0
         assert await bench.read(SW_LABEL) == 0
         assert await bench.read(PART_MASK) == 0x3F
+        assert not get(dut.irq_o)
+        for addr in (IRQ_STATUS, IRQ_ENABLE, LINK_EVENT + 4 * 5, LINK_EVENT + 4 * (NUM_PORTS - 1),
+                     LINK_EVENT_PORTS_LO, LINK_EVENT_PORTS_HI, STATUS_COUNT + 4 * 7,
+                     RETRY_LIMIT, RETRY_LIMIT_ACTIVE, STAGE0_BOX_FAULT):
+            assert await bench.read(addr) == 0, f"{addr:#05x} after reset"
 
 
 @cocotb.test()

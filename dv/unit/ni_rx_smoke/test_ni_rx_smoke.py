@@ -435,6 +435,9 @@ async def reset_in_traffic(dut):
     assert int(dut.rx_tile_tvalid_o.value) == 0
     assert int(dut.rx_tx_ack_req_valid_o.value) == 0
     assert int(dut.rx_part_idle_o.value) == 1
+    assert int(dut.rx_fault_stale_o.value) == 0
+    assert int(dut.rx_fault_event_o.value) == 0
+    assert int(dut.rx_part_mcast_present_o.value) == 0
     bench.cycle += 1
     bench.release_reset = True
     bench.reset_counts()
