@@ -541,12 +541,12 @@ module uk_csr
   // FIREWALL EVENT
   logic [DataWidth-1:0] firewall_record;
 
-  uk_csr_firewall #(
+  uk_csr_event_record #(
       .NumPorts(NumPorts)
   ) u_firewall (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .firewall_i  (fabric_csr_firewall_i),
+      .event_i     (fabric_csr_firewall_i),
       .read_clear_i(read_ok && (access_reg_q == REG_FIREWALL_EVENT)),
       .record_o    (firewall_record)
   );
@@ -554,12 +554,12 @@ module uk_csr
   // BOX FIFO OVERFLOW EVENT
   logic [DataWidth-1:0] overflow_record;
 
-  uk_csr_firewall #(
+  uk_csr_event_record #(
       .NumPorts(NumPorts)
   ) u_overflow (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .firewall_i  (fabric_csr_overflow_i),
+      .event_i     (fabric_csr_overflow_i),
       .read_clear_i(read_ok && (access_reg_q == REG_OVERFLOW_EVENT)),
       .record_o    (overflow_record)
   );

@@ -22,7 +22,7 @@ rtl/uk_fault_mgr_criterion.sv
 rtl/uk_fault_mgr.sv
 rtl/uk_part_ctl_token.sv
 rtl/uk_part_ctl.sv
-rtl/uk_csr_firewall.sv
+rtl/uk_csr_event_record.sv
 rtl/uk_csr_port_status.sv
 rtl/uk_csr.sv
 rtl/uk_min.sv

@@ -12,7 +12,7 @@ BUILD = ROOT / "build" / "ctrl_smoke"
 
 SOURCES = [
     "rtl/uk_pkg.sv",
-    "rtl/uk_csr_firewall.sv",
+    "rtl/uk_csr_event_record.sv",
     "rtl/uk_csr_port_status.sv",
     "rtl/uk_csr.sv",
     "rtl/uk_fault_mgr_criterion.sv",

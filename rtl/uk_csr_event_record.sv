@@ -1,5 +1,5 @@
-// Firewall event record: the first event is kept until read, later ones are counted.
-module uk_csr_firewall
+// Box event record: the first event is kept until read, later ones are counted.
+module uk_csr_event_record
   import uk_pkg::*;
 #(
     parameter int unsigned NumPorts = 64,
@@ -10,7 +10,7 @@ module uk_csr_firewall
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
-    input  logic [   LogPorts:0][NumBoxes-1:0][1:0] firewall_i,
+    input  logic [   LogPorts:0][NumBoxes-1:0][1:0] event_i,
     input  logic                                    read_clear_i,
     output logic [DataWidth-1:0]                    record_o
 );
@@ -35,9 +35,9 @@ module uk_csr_firewall
       level_count_q <= '0;
     end else begin
       for (int unsigned level = 0; level < NumLevels; level++) begin
-        level_any_q[level]   <= |firewall_i[level];
-        level_first_q[level] <= lowest_set(NumInputs'(firewall_i[level]));
-        level_count_q[level] <= saturating_count(NumInputs'(firewall_i[level]));
+        level_any_q[level]   <= |event_i[level];
+        level_first_q[level] <= lowest_set(NumInputs'(event_i[level]));
+        level_count_q[level] <= saturating_count(NumInputs'(event_i[level]));
       end
     end
   end
