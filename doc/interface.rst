@@ -375,8 +375,10 @@ Reset
 =====
 
 There is one clock and one reset. ``rst_ni`` is asynchronous and active low. Its
-assertion resets every flop of the block at once, with no clock running. Its release is
-synchronized inside the block. Counting rising edges of ``clk_i`` from the release of
+assertion resets all control state of the block at once, without waiting for a clock
+edge. FIFO and buffer storage is not reset, and it is never read before it is written
+again because every FIFO restarts empty. The release of ``rst_ni`` is synchronized inside
+the block. Counting rising edges of ``clk_i`` from the release of
 ``rst_ni``, the block leaves reset on the 2nd edge and opens its ports on the 3rd. From
 the assertion of ``rst_ni`` up to that 3rd edge:
 
@@ -388,7 +390,9 @@ the assertion of ``rst_ni`` up to that 3rd edge:
 * ``PSLVERR`` and ``PRDATA`` have no meaning while ``apb_pready_o`` is low.
 
 A reset in mid-traffic loses everything in flight. A packet that was leaving an egress
-stops without its last beat, and the consumer must discard such a partial packet. After
+stops without its last beat, and the consumer must discard such a partial packet. A
+packet that was entering an ingress is lost as well, and the first beat accepted after
+reset starts a new packet. After
 reset the state is:
 
 .. list-table::
