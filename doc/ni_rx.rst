@@ -193,8 +193,10 @@ Results
 
 Both figures were measured by the smoke test (``make -C dv/unit/ni_rx_smoke``), which runs
 in Verilator with the bound checker at ``NumPorts = 64`` and ``PortIndex = 37``. The
-receiver budget grew from 3 to 4 cycles with the egress register. The block's zero-load
-latency targets (18 and 20 cycles) are measured at the top level by ``test_perf``. The
+receiver budget grew from 3 to 4 cycles with the egress register. At the top level
+``test_perf`` (``make test``) measures 18 cycles of zero-load latency with the stage-m
+boxes bypassed and 20 with them enabled, exactly the targets, so the block has no
+latency margin left. The
 same run compares the receiver with a model written from the specification under random
 corruption on both VCs, random back-pressure on ``tready`` and on the answer queue, a
 full answer queue, reset in mid-traffic, multicast answers, two misroutes in one cycle,
