@@ -197,7 +197,7 @@ receiver budget grew from 3 to 4 cycles with the egress register. At the top lev
 ``test_perf`` (``make test``) measures 18 cycles of zero-load latency with the stage-m
 boxes bypassed and 20 with them enabled, exactly the targets, so the block has no
 latency margin left. The
-same run compares the receiver with a model written from the specification under random
+smoke test also compares the receiver with a model written from the specification under random
 corruption on both VCs, random back-pressure on ``tready`` and on the answer queue, a
 full answer queue, reset in mid-traffic, multicast answers, two misroutes in one cycle,
 flits sent into a full FIFO, and heads of the previous generation waiting on either VC.
