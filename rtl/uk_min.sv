@@ -122,7 +122,10 @@ module uk_min
   logic                                 fault_csr_cube0_lost;
   logic                                 fault_csr_overflow;
   logic                                 fault_csr_label_event;
+  // The register map has no field for port link faults yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumPorts-1:0][1:0]             fault_csr_port_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumBoxes-1:0]                  fabric_all_stagem_active;
   logic [NumBoxes-1:0]                  fabric_all_stage0_active;
   logic                                 fabric_fault_switch_done;

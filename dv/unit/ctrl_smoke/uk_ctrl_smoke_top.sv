@@ -85,6 +85,10 @@ module uk_ctrl_smoke_top
   logic                                      fault_csr_cube0_lost;
   logic                                      fault_csr_overflow;
   logic                                      fault_csr_label_event;
+  // The register map has no field for port link faults yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [  NumPorts-1:0][1:0]           fault_csr_port_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   uk_fault_mgr #(
       .NumPorts(NumPorts)
@@ -119,7 +123,8 @@ module uk_ctrl_smoke_top
       .fault_csr_criterion_fail_o  (fault_csr_criterion_fail),
       .fault_csr_cube0_lost_o      (fault_csr_cube0_lost),
       .fault_csr_overflow_o        (fault_csr_overflow),
-      .fault_csr_label_event_o     (fault_csr_label_event)
+      .fault_csr_label_event_o     (fault_csr_label_event),
+      .fault_csr_port_fault_o      (fault_csr_port_fault)
   );
 
   uk_part_ctl #(
