@@ -64,9 +64,16 @@ We cannot see the credit counters of a port, so an injection link counts as drai
 the fabric has seen its last worm close, the receiver reports the VC empty, and no flit
 or credit is on the link.
 
-A box that leaves the path (a stage-m enable falls, a stage-0 bypass rises) is treated as
-dead, because software and the fault manager bypass only faulty boxes. Its links cannot
-drain, so they are switched at once:
+A healthy stage-m box that leaves the path (its enable falls while
+``fault_fabric_stagem_fault_i`` is low, as when the last label of a partition is cleared)
+goes through the same four steps. Its injection links are held, and a VC counts as
+drained only when, in addition, the box output of that VC is outside a worm and holds no
+flit. No worm is cut and nothing is resent.
+
+A box that leaves the path as faulty (a stage-m enable falls with
+``fault_fabric_stagem_fault_i`` set, or a stage-0 bypass rises) is cut, because its links
+cannot drain. A fault declared while a healthy box is still draining cuts it from the
+hold states as well.
 
 #. The box is cut off and declared dead. Its former senders are held and put in resync.
 #. Each receiver that the box fed may hold the front of a worm. Once that receiver
@@ -79,8 +86,8 @@ drain, so they are switched at once:
 
 A worm cut this way is lost past the cut and delivered again by retransmission. A target
 that reverts while the data or acknowledgment VC is still draining ends the sequence with
-nothing switched. A box that is dropped while it is still entering the path goes through
-the dead sequence.
+nothing switched. A faulty box that is dropped while it is still entering the path goes
+through the cut sequence once it is in.
 
 ``fabric_fault_switch_done_o`` is high when every sequencer is idle and every box is in its
 target state. It is low in the cycle in which a target changes.

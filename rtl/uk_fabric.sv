@@ -25,7 +25,7 @@ module uk_fabric
     input  logic [  NumBoxes-1:0]               fault_fabric_stagem_enable_i,
     input  logic [  NumBoxes-1:0]               fault_fabric_stage0_bypass_i,
     input  logic [    LogPorts:0][NumPorts-1:0] fault_fabric_dead_i,
-    input  logic [  NumBoxes-1:0]               fault_fabric_stagem_fault_i,  // cut, not drained
+    input  logic [  NumBoxes-1:0]               fault_fabric_stagem_fault_i,
     input  logic [  NumPorts-1:0][GenWidth-1:0] fault_fabric_gen_i,
     output logic [  NumPorts-1:0]               fabric_fault_stale_o,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -242,9 +242,12 @@ module uk_fabric
       localparam int unsigned Port = 2 * box + side;
 
       for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+        // A box leaving the path also needs its own output worm closed and sent.
         assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] &&
             !(tx_fabric_flit_i[Port].valid && (tx_fabric_flit_i[Port].vc == vc[0])) &&
-            fabric_tx_rsp_o[Port].empty[vc] && !fabric_tx_rsp_o[Port].credit[vc];
+            fabric_tx_rsp_o[Port].empty[vc] && !fabric_tx_rsp_o[Port].credit[vc] &&
+            !box_out_worm_open[StageM][Port][vc] &&
+            !(box_out_flit[StageM][Port].valid && (box_out_flit[StageM][Port].vc == vc[0]));
       end
 
       assign box_quiet[side] = (box_in_rsp[StageM][Port].empty == '1) &&
@@ -297,6 +300,7 @@ module uk_fabric
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
         .target_in_path_i      (fault_fabric_stagem_enable_i[box]),
+        .target_fault_i        (fault_fabric_stagem_fault_i[box]),
         .upstream_drained_i    (upstream_drained),
         .box_quiet_i           (box_quiet),
         .downstream_quiet_i    (downstream_quiet),
@@ -389,6 +393,7 @@ module uk_fabric
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
         .target_in_path_i      (!fault_fabric_stage0_bypass_i[box]),
+        .target_fault_i        (1'b1),
         .upstream_drained_i    (upstream_drained),
         .box_quiet_i           (box_quiet),
         .downstream_quiet_i    (downstream_quiet),

@@ -8,6 +8,7 @@ module uk_fabric_switch
     input logic rst_ni,
 
     input logic target_in_path_i,
+    input logic target_fault_i,  // a box leaving the path is cut, not drained
 
     input logic [1:0][NumVcs-1:0] upstream_drained_i,     // worm boundary, credits home
     input logic [1:0]             box_quiet_i,            // box input empty, link idle
@@ -89,6 +90,13 @@ module uk_fabric_switch
   assign data_idle    = data_idle_now & data_idle_q;
 
   // NEXT STATE
+  // A faulty box that is leaving the path cannot drain, so it is cut in any state but
+  // the switch cycle and the abort sequence.
+  logic cut;
+
+  assign cut = in_path_q && !target_in_path_i && target_fault_i &&
+      (state_q != StSwitch) && (state_q != StAbort);
+
   always_comb begin
     state_d      = state_q;
     in_path_d    = in_path_q;
@@ -100,21 +108,14 @@ module uk_fabric_switch
 
     case (state_q)
       StSteady: begin
-        if (target_in_path_i && !in_path_q) begin
+        if (target_in_path_i != in_path_q) begin
           state_d = StHoldData;
           hold_d[VcData] = 1'b1;
-        end else if (!target_in_path_i && in_path_q) begin
-          state_d      = StAbort;
-          in_path_d    = 1'b0;
-          connect_d    = 1'b0;
-          hold_d       = '1;
-          resync_d     = 1'b1;
-          abort_done_d = '0;
         end
       end
 
       StHoldData: begin
-        if (!target_in_path_i) begin
+        if (target_in_path_i == in_path_q) begin
           state_d = StSteady;
           hold_d  = '0;
         end else if (data_drained) begin
@@ -124,7 +125,7 @@ module uk_fabric_switch
       end
 
       StHoldAck: begin
-        if (!target_in_path_i) begin
+        if (target_in_path_i == in_path_q) begin
           state_d = StSteady;
           hold_d  = '0;
         end else if (data_drained && ack_drained) begin
@@ -138,25 +139,19 @@ module uk_fabric_switch
       // reaches the new receiver.
       StSwitch: begin
         state_d   = StResync;
-        in_path_d = 1'b1;
+        in_path_d = !in_path_q;
         connect_d = 1'b1;
       end
 
       StResync: begin
-        if (in_path_q && !target_in_path_i) begin
-          state_d      = StAbort;
-          in_path_d    = 1'b0;
-          connect_d    = 1'b0;
-          resync_d     = 1'b1;
-          abort_done_d = '0;
-        end else if (quiet) begin
+        if (quiet) begin
           state_d  = StSteady;
           hold_d   = '0;
           resync_d = 1'b0;
         end
       end
 
-      // The box has left the path as dead. Each receiver it fed may hold an open worm,
+      // The box has left the path as faulty. Each receiver it fed may hold an open worm,
       // so it gets one aborted tail once its data FIFO is empty, then the new sender is
       // connected and kept in resync until the receiver is quiet.
       StAbort: begin
@@ -176,6 +171,15 @@ module uk_fabric_switch
         state_d = StSteady;
       end
     endcase
+
+    if (cut) begin
+      state_d      = StAbort;
+      in_path_d    = 1'b0;
+      connect_d    = 1'b0;
+      hold_d       = '1;
+      resync_d     = 1'b1;
+      abort_done_d = '0;
+    end
 
     // First cycle after reset: take the target directly, no sequence
     if (!init_done_q) begin

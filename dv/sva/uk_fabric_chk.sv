@@ -30,6 +30,7 @@ module uk_fabric_chk
     input logic         [NumVcs-1:0]                    box_out_credits_home[LogPorts+1][NumPorts],
     input logic         [LogPorts:0][NumBoxes-1:0][1:0] box_overflow,
 
+    input logic [NumBoxes-1:0]      fault_fabric_stagem_fault_i,
     input logic [NumBoxes-1:0]      stagem_in_path,
     input logic [NumBoxes-1:0]      stagem_connect,
     input logic [NumBoxes-1:0][1:0] stagem_abort,
@@ -289,6 +290,54 @@ module uk_fabric_chk
     logic [1:0][NumVcs-1:0] inject_open_q;
     logic [1:0] stagem_aborted_q;
     logic [1:0] stage0_aborted_q;
+    logic stagem_cut_q;  // the box left the path as faulty and is not yet reconnected
+    logic stagem_leave_drained;
+    logic stagem_leave_cut;
+
+    logic stagem_in_path_q;
+    logic stagem_connect_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stagem_in_path_q <= 1'b0;
+        stagem_connect_q <= 1'b1;
+      end else begin
+        stagem_in_path_q <= stagem_in_path[box];
+        stagem_connect_q <= stagem_connect[box];
+      end
+    end
+
+    // A drained leave cuts the links for one cycle with the box still in the path, a
+    // faulty one cuts them in the same cycle as it leaves.
+    assign stagem_leave_drained = stagem_in_path_q && !stagem_in_path[box] &&
+        !stagem_connect_q && stagem_connect[box];
+    assign stagem_leave_cut = stagem_in_path_q && !stagem_in_path[box] &&
+        stagem_connect_q && !stagem_connect[box];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stagem_cut_q <= 1'b0;
+      end else if (stagem_leave_cut) begin
+        stagem_cut_q <= 1'b1;
+      end else if (stagem_connect[box]) begin
+        stagem_cut_q <= 1'b0;
+      end
+    end
+
+    a_stagem_cut_faulty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        stagem_leave_cut |-> $past(fault_fabric_stagem_fault_i[box]))
+    else $error("healthy stage-m box %0d cut out of the path", box);
+
+    a_stagem_drained_healthy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        stagem_leave_drained |-> !$past(fault_fabric_stagem_fault_i[box], 2))
+    else $error("faulty stage-m box %0d drained out of the path", box);
+
+    a_stagem_abort_cut :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        (stagem_abort[box] != '0) |-> (stagem_cut_q && !stagem_connect[box]))
+    else $error("aborted tail from stage-m box %0d without a cut", box);
 
     for (genvar side = 0; side < 2; side++) begin : g_side
       localparam int unsigned Port = 2 * box + side;
@@ -345,8 +394,27 @@ module uk_fabric_chk
       a_stagem_abort :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) ($rose(
           stagem_connect[box]
-      ) && !stagem_in_path[box]) |-> stagem_aborted_q[side])
+      ) && !stagem_in_path[box] && stagem_cut_q) |-> stagem_aborted_q[side])
       else $error("stage-m box %0d bypassed without an aborted tail on link %0d", box, Port);
+
+      // A healthy box leaves the path only at a worm boundary on both sides.
+      logic [NumVcs-1:0] out_open_last_q;
+      logic [NumVcs-1:0] out_open_past_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          out_open_last_q <= '0;
+          out_open_past_q <= '0;
+        end else begin
+          out_open_last_q <= box_out_worm_open[StageM][Port];
+          out_open_past_q <= out_open_last_q;
+        end
+      end
+
+      a_stagem_leave_boundary :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+          stagem_leave_drained |-> ((inject_open_q[side] == '0) && (out_open_past_q == '0)))
+      else $error("stage-m box %0d switched out inside a worm on port %0d", box, Port);
 
       a_stage0_abort :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) ($rose(

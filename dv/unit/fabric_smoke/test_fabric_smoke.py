@@ -185,6 +185,7 @@ class Bench:
         self.next_seq = 0
         self.inject_cycle = {}
         self.arrive_cycle = {}
+        self.straight_only = set()
 
     async def start(self, stagem_enable=0, stage0_bypass=0):
         dut = self.dut
@@ -196,6 +197,8 @@ class Bench:
         dut.fault_fabric_stagem_enable_i.value = stagem_enable
         dut.fault_fabric_stage0_bypass_i.value = stage0_bypass
         dut.fault_fabric_dead_i.value = 0
+        dut.fault_fabric_stagem_fault_i.value = 0
+        dut.fault_fabric_gen_i.value = 0
         dut.csr_fabric_watchdog_limit_i.value = 0
         dut.part_fabric_region_base_i.value = 0
         dut.part_fabric_region_mask_i.value = 0x3F
@@ -326,6 +329,8 @@ async def random_traffic(bench, cycles, load=0.3, ack_share=0.3):
                 bypass = (get_bits(bench.dut.fault_fabric_stage0_bypass_i) >> (dest // 2)) & 1
                 bypass |= 1 - ((get_bits(bench.dut.fabric_all_stage0_active_o) >> (dest // 2)) & 1)
                 path = bench.rng.randrange(2) if (active and enable) else 0
+                if source in bench.straight_only:
+                    path = 0
                 if bypass:
                     # Stage m must take over bit 0 ahead of the bypassed stage-0 box.
                     path = (source ^ dest) & 1
@@ -365,6 +370,7 @@ async def dead_box_bypass_under_traffic(dut):
     await random_traffic(bench, 400, load=0.6)
     dut.fault_fabric_stage0_bypass_i.value = 0b0010
     dut.fault_fabric_stagem_enable_i.value = 0b1101
+    dut.fault_fabric_stagem_fault_i.value = 0b0010
     await random_traffic(bench, 400, load=0.6)
     await bench.settle()
     assert get_bits(dut.fabric_all_stage0_active_o) == 0b1101
@@ -647,9 +653,11 @@ async def dead_stagem_resync_release(dut):
         await run_until_worm_open(bench, 2)
         await bench.run(offset)
         dut.fault_fabric_stagem_enable_i.value = 0b1101
+        dut.fault_fabric_stagem_fault_i.value = 0b0010
         await bench.settle()
         assert get_bits(dut.fabric_all_stagem_active_o) == 0b1101, "stage-m box 1 not out"
         dut.fault_fabric_stagem_enable_i.value = 0b1111
+        dut.fault_fabric_stagem_fault_i.value = 0
         await bench.settle()
         assert get_bits(dut.fabric_all_stagem_active_o) == 0b1111, "stage-m box 1 not in"
     assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
@@ -705,3 +713,77 @@ async def switch_cycle_cuts_both_paths(dut):
     assert words in bench.delivered(), "packet after the sweep not delivered"
     bench.check_delivery()
     assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+
+
+# HEALTHY STAGE-M BOXES LEAVING THE PATH
+def exchange_queued(bench, ports):
+    """True while a port still queues an exchange-path data head it has not started."""
+    for port in ports:
+        for packet in bench.tx[port].queue[VC_DATA]:
+            if (unpack_flit(packet[0])["data"] >> 11) & 1:
+                return True
+    return False
+
+
+@cocotb.test()
+async def healthy_stagem_leave_under_traffic(dut):
+    """Stage-m boxes whose enable falls with no fault declared leave the path at a worm
+    boundary: random traffic and 16-beat worms through them arrive whole, once and in
+    order, no worm is aborted and every resync ends after two quiet cycles. A fault that
+    is declared while such a box still drains behind stalled receivers cuts it at once."""
+    bench = Bench(dut, 10)
+    bench.pop_chance = 0.7
+    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    monitor = ResyncReleaseMonitor(dut)
+    bench.monitors.append(monitor)
+    sent_order = {}
+
+    # Random traffic over both paths, then boxes 1 and 2 leave
+    await random_traffic(bench, 300, load=0.5)
+    bench.straight_only = {2, 3, 4, 5}
+    while exchange_queued(bench, bench.straight_only):
+        await random_traffic(bench, 1, load=0.5)
+    dut.fault_fabric_stagem_enable_i.value = 0b1001
+    await random_traffic(bench, 400, load=0.5)
+    await bench.settle()
+    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1001, "boxes 1 and 2 not out"
+    dut.fault_fabric_stagem_enable_i.value = 0b1111
+    await random_traffic(bench, 200, load=0.5)
+    await bench.settle()
+    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1111, "boxes 1 and 2 not back"
+
+    # Box 1 leaves at every phase of a 16-beat worm, with gaps and back-pressure
+    bench.idle_chance = 0.3
+    bench.pop_chance = 0.6
+    for offset in range(0, 20, 2):
+        queue_worms(bench, sent_order, (2, 3), (0, 1, 6, 7), 2, lambda s, d: 0)
+        await run_until_worm_open(bench, 2)
+        await bench.run(offset)
+        dut.fault_fabric_stagem_enable_i.value = 0b1101
+        await bench.settle()
+        assert get_bits(dut.fabric_all_stagem_active_o) == 0b1101, "box 1 not out"
+        dut.fault_fabric_stagem_enable_i.value = 0b1111
+        await bench.settle()
+    bench.check_delivery()
+    check_order(bench, sent_order)
+    assert sum(rx.aborted for rx in bench.rx) == 0, "healthy box left with an aborted worm"
+    assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+    monitor.check()
+
+    # A fault declared during the drain cuts the box
+    bench.idle_chance = 0.0
+    bench.pop_override = {0: 0.0, 1: 0.0}
+    queue_worms(bench, sent_order, (2, 3), (0, 1), 3, lambda s, d: 0)
+    await bench.run(60)
+    dut.fault_fabric_stagem_enable_i.value = 0b1101
+    await bench.run(40)
+    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1111, "box left before draining"
+    assert get_bits(dut.fabric_tx_hold_o) & 0xF0 == 0x50, "ports 2 and 3 not held on data"
+    dut.fault_fabric_stagem_fault_i.value = 0b0010
+    await bench.run(3)
+    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1101, "declared fault did not cut"
+    bench.pop_override = {}
+    await bench.settle()
+    assert sum(bench.rx[p].aborted for p in (0, 1)) > 0, "cut worm not closed as aborted"
+    assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+    bench.check_delivery(allow_loss=True)
