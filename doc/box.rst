@@ -189,6 +189,24 @@ worm (a data header with a nonzero broadcast mask), while such a worm is open on
 input, or while an output data VC last fed by input k has a multicast worm open
 downstream. The FIFOs of a dead input and the worms of a dead output do not count.
 
+Previous-generation heads
+=========================
+
+``in_gen_i[k]`` is the generation in force for the label of input k. Next to each FIFO,
+``uk_box_in`` keeps a shadow queue with the head bit and the generation field (header
+bits [1:0]) of every entry, written and shifted with the FIFO's own push and pop.
+``in_stale_o[k]`` is high in cycle t+1 when, in cycle t, either FIFO of input k held a
+head whose generation was ``in_gen_i[k] - 1`` (mod 4). The shadow costs three flops per
+entry, 18 per input.
+
+Status
+======
+
+``in_fifo_count_o[k][v]`` is the occupancy of the VC v FIFO of input k and
+``out_credit_count_o[k][v]`` the credit counter of output k on VC v. Both are the live
+values of that cycle. The fabric uses them for drain detection and its checker for credit
+conservation, so neither needs to look inside a box.
+
 Verification
 ============
 
@@ -197,7 +215,8 @@ good parity on every output flit, no flit sent without a credit, credit counters
 FIFOs within their depth, credit conservation on each input link, worm framing and one
 owner per output VC, hold, resync and dead-output behaviour, broadcast lockstep and the
 firewall. Credit conservation on an output link needs the downstream FIFO, which the
-checker cannot see.
+checker cannot see. A queue model built from the input links and the pops predicts
+``in_stale_o`` every cycle.
 
 The smoke test in ``dv/unit/box_smoke`` drives a stage-2 box and a stage-m box (64 ports)
 from Python link partners. It checks the two-cycle latency, line rate on one VC, delivery

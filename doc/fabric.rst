@@ -100,6 +100,13 @@ and its receiver abort and ignore it. Level m is the multiplexer output, so a de
 level-m link also cuts the injection link while the stage-m box is bypassed. Level 0 is
 unused.
 
+While a link is dead its receiver flushes its FIFOs without returning credits, and the
+purging sender may still send an aborted tail into it, so the sender's counters are short
+when the mark clears. The sender is therefore held in resync from the cycle after the mark
+falls until the receiver has reported both FIFOs empty, with no flit on the link, for two
+cycles in a row. It then loads both counters full. For a level-m link behind a bypassed
+stage-m box the sender is the port (``fabric_tx_resync_o``).
+
 Limits
 ======
 
@@ -124,6 +131,12 @@ from the receiver of stage-i output link j and watchdog events from its sender.
   bypassed box leaves the injection link, which belongs to the port.
 - A sender in resync and a box out of the path report nothing.
 
+The overflow bit reports a flit dropped at a full box input FIFO, on the link that feeds
+that input, with the same gating as parity and misroute. Level 0 carries none, because
+the ejection link's receiver is the port. An overflow at a stage-m box input comes from
+the injection link, which belongs to the port, so it appears only in
+``fabric_csr_overflow_o``.
+
 ``fabric_csr_firewall_o[i][b][k]`` and ``fabric_csr_overflow_o[i][b][k]`` are the
 per-input pulses of stage-i box b, registered once.
 
@@ -146,6 +159,32 @@ be held for four cycles before the bit is read.
 input of label j held or had open a multicast worm (``in_mcast_present_o``), or a
 multicast worm was on injection link j. A multicast worm is a data worm whose head has a
 nonzero broadcast mask.
+
+Previous-generation presence
+============================
+
+``fabric_fault_stale_o[p]`` is high while a head flit (either VC) whose generation field
+(header bits [1:0]) equals ``fault_fabric_gen_i[p] - 1`` (mod 4) is held in a box input
+FIFO of label p or is on a link of label p. Every link of a packet inside a partition
+carries a label of that partition, so the generation of label p is the partition's own.
+The fault manager defers the partition's next bump while the bit is set.
+
+The bit is built in two registered steps. Each box input compares its FIFO shadow with
+the generation and registers the result (``in_stale_o``), the fabric compares every link
+and registers it, and then all of one label are ORed and registered again. The timing is
+as follows.
+
+- A head on injection link p in cycle t is reported in cycles t+1 and t+2. The port
+  reports its own queued heads one cycle late, so the two bits overlap at the handover.
+- A head in a box FIFO or on any other link in cycle t is reported in cycle t+2.
+- After the last such head has left (the ejection link in cycle t), the bit stays high
+  up to cycle t+3, which covers the handover to the port receiver.
+- In the cycle in which ``fault_fabric_gen_i[p]`` changes and in the next one the bit is
+  high, because the registered compares still used the old value.
+
+A head that is in the fabric is therefore never missed. The bit can only be late for a
+head that the port puts on the injection link in the current cycle, which the port's own
+bit covers.
 
 Fault injection
 ===============
@@ -178,8 +217,9 @@ firewall event without a cause.
 Checker
 =======
 
-``uk_fabric_chk`` is bound to the fabric and reads the box credit counters and FIFO
-counts through the hierarchy.
+``uk_fabric_chk`` is bound to the fabric. It reads the box credit counters and FIFO
+occupancies from the box status outputs (``out_credit_count_o``, ``in_fifo_count_o``)
+and never looks inside a box, so the box can be built as a separate Verilator block.
 
 - Credit conservation on every box-to-box link and VC while both ends are in the path:
   sender credits, flit on the link, receiver FIFO occupancy and credit pulse add up to the
@@ -194,6 +234,13 @@ counts through the hierarchy.
 - A box enters the path only when no worm is open on its senders, and every receiver of a
   dead box gets an aborted tail before the new sender is connected. No other flit reaches
   a cut link.
+- A stage-m box is cut only when it was declared faulty, and a healthy one leaves only
+  with no worm open on its injection links or outputs. Aborted tails come only from a cut.
+- The acknowledgment VC of a held sender is held only together with the data VC, and a
+  drained switch holds it only once the data VC is outside a worm.
+- A previous-generation head on a link, or reported by a box FIFO, is seen on
+  ``fabric_fault_stale_o`` within the lag above. The box checker predicts each box's
+  ``in_stale_o`` from a queue model of its FIFOs.
 
 A test that forces flits or credits away on a link breaks conservation on purpose. It
 clears ``u_fabric.u_fabric_chk.credit_check_enable`` for that time.

@@ -18,6 +18,7 @@ module uk_box
     input logic [1:0][NumVcs-1:0] out_hold_i,  // start no new worm on that output VC
     input logic [1:0] out_resync_i,  // counters held at 0, full again after the falling edge
     input logic [TimerWidth-1:0] watchdog_limit_i,
+    input logic [1:0][GenWidth-1:0] in_gen_i,  // current generation of each input label
     output logic [1:0] in_parity_error_o,  // one-cycle event per error on input k
     output logic [1:0] in_misroute_o,
     output logic [1:0] in_overflow_o,
@@ -25,7 +26,10 @@ module uk_box
     output logic [1:0] out_watchdog_o,  // watchdog event on output k (either VC)
     output logic [1:0][NumVcs-1:0] out_worm_open_o,  // output VC is between a head and its tail
     output logic [1:0][NumVcs-1:0] out_credits_home_o,  // output VC counter is full
-    output logic [1:0] in_mcast_present_o  // multicast flit queued or multicast worm open
+    output logic [1:0] in_mcast_present_o,  // multicast flit queued or multicast worm open
+    output logic [1:0] in_stale_o,  // previous-generation head queued, one cycle late
+    output logic [1:0][NumVcs-1:0][$clog2(DataFifoDepth+1)-1:0] in_fifo_count_o,
+    output logic [1:0][NumVcs-1:0][CreditWidth-1:0] out_credit_count_o
 );
 
   localparam int unsigned NumSides = 2;
@@ -45,10 +49,7 @@ module uk_box
   logic [NumSides-1:0][NumVcs-1:0]                 fifo_mcast;
   logic [NumSides-1:0][NumVcs-1:0][           1:0] fifo_route;
   logic [NumSides-1:0][NumVcs-1:0][ DataWidth-1:0] fifo_data;
-  // Occupancy and credit counts are read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumSides-1:0][NumVcs-1:0][CountWidth-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumSides-1:0][NumVcs-1:0]                 fifo_pop;
   logic [NumSides-1:0][NumVcs-1:0]                 in_credit;
   logic [NumSides-1:0][NumVcs-1:0]                 in_empty;
@@ -69,6 +70,7 @@ module uk_box
         .link_empty_o   (in_empty[side]),
         .forced_i       (forced_i),
         .dead_i         (in_dead_i[side]),
+        .gen_i          (in_gen_i[side]),
         .pop_i          (fifo_pop[side]),
         .head_valid_o   (fifo_valid[side]),
         .head_head_o    (fifo_head[side]),
@@ -83,7 +85,8 @@ module uk_box
         .misroute_o     (in_misroute_o[side]),
         .overflow_o     (in_overflow_o[side]),
         .firewall_drop_o(in_firewall_drop_o[side]),
-        .mcast_present_o(in_fifo_mcast[side])
+        .mcast_present_o(in_fifo_mcast[side]),
+        .stale_o        (in_stale_o[side])
     );
 
     assign in_rsp_o[side].credit  = in_credit[side];
@@ -94,9 +97,7 @@ module uk_box
   // OUTPUT CREDITS AND WATCHDOG
   logic [NumSides-1:0][NumVcs-1:0]                  credit_ok;
   logic [NumSides-1:0][NumVcs-1:0]                  credit_reload;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumSides-1:0][NumVcs-1:0][CreditWidth-1:0] credit_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumSides-1:0][NumVcs-1:0]                  out_sent;
   logic [NumSides-1:0][NumVcs-1:0]                  out_on_link;
 
@@ -117,6 +118,9 @@ module uk_box
         .watchdog_o      (out_watchdog_o[side])
     );
   end
+
+  assign in_fifo_count_o    = fifo_count;
+  assign out_credit_count_o = credit_count;
 
   // OUTPUT VC STATE
   logic [NumSides-1:0][NumVcs-1:0] owner_valid_q;  // an input feeds this output VC

@@ -19,6 +19,7 @@ module uk_box_in
     // CONTROL
     input logic forced_i,
     input logic dead_i,
+    input logic [GenWidth-1:0] gen_i,  // current generation of the own label
 
     // FIFO HEADS
     input logic [NumVcs-1:0] pop_i,
@@ -37,7 +38,8 @@ module uk_box_in
     output logic misroute_o,
     output logic overflow_o,
     output logic firewall_drop_o,
-    output logic mcast_present_o
+    output logic mcast_present_o,
+    output logic stale_o  // a head of the previous generation was queued last cycle
 );
 
   localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1);
@@ -154,6 +156,10 @@ module uk_box_in
   logic   [NumVcs-1:0] worm_open_q;
   logic   [NumVcs-1:0] worm_discard_q;
   logic   [NumVcs-1:0] worm_mcast_q;
+  logic   [NumVcs-1:0] stale_vc;
+  logic [GenWidth-1:0] gen_previous;
+
+  assign gen_previous = gen_i - 1'b1;
 
   for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
     localparam int unsigned Depth = (vc == VcData) ? DataFifoDepth : AckFifoDepth;
@@ -225,6 +231,57 @@ module uk_box_in
         .count_o     (count)
     );
 
+    // PREVIOUS-GENERATION HEADS
+    // A shadow queue keeps the head bit and generation of every entry in FIFO order, so
+    // each one can be compared with the generation in force.
+    logic [Depth-1:0]               shadow_head_q;
+    logic [Depth-1:0]               shadow_head_d;
+    logic [Depth-1:0][GenWidth-1:0] shadow_gen_q;
+    logic [Depth-1:0][GenWidth-1:0] shadow_gen_d;
+    logic                           shadow_push;
+    logic                           shadow_pop;
+    logic [FifoCountWidth-1:0]      shadow_write;
+
+    assign shadow_push  = push[vc] && !push_refused[vc];
+    assign shadow_pop   = fifo_pop[vc] && (count != '0);
+    assign shadow_write = count - FifoCountWidth'(shadow_pop);
+
+    always_comb begin
+      shadow_head_d = shadow_head_q;
+      shadow_gen_d  = shadow_gen_q;
+      if (shadow_pop) begin
+        shadow_head_d = shadow_head_q >> 1;
+        shadow_gen_d  = shadow_gen_q >> GenWidth;
+      end
+      if (shadow_push) begin
+        for (int unsigned slot = 0; slot < Depth; slot++) begin
+          if (FifoCountWidth'(slot) == shadow_write) begin
+            shadow_head_d[slot] = link_flit_i.head;
+            shadow_gen_d[slot]  = link_flit_i.data[GenWidth-1:0];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_head_q <= '0;
+        shadow_gen_q  <= '0;
+      end else if (shadow_push || shadow_pop) begin
+        shadow_head_q <= shadow_head_d;
+        shadow_gen_q  <= shadow_gen_d;
+      end
+    end
+
+    logic [Depth-1:0] shadow_stale;
+
+    for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
+      assign shadow_stale[slot] = (FifoCountWidth'(slot) < count) && shadow_head_q[slot] &&
+          (shadow_gen_q[slot] == gen_previous);
+    end
+
+    assign stale_vc[vc] = |shadow_stale;
+
     assign fifo_head[vc] = entry_t'(head_bits);
     if (FifoCountWidth == CountWidth) begin : g_count
       assign fifo_count_o[vc] = count;
@@ -292,5 +349,13 @@ module uk_box_in
   assign misroute_o = misroute_q;
   assign overflow_o = overflow_q;
   assign firewall_drop_o = firewall_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_o <= 1'b0;
+    end else begin
+      stale_o <= |stale_vc;
+    end
+  end
 
 endmodule

@@ -25,10 +25,10 @@ module uk_fabric
     input  logic [  NumBoxes-1:0]               fault_fabric_stagem_enable_i,
     input  logic [  NumBoxes-1:0]               fault_fabric_stage0_bypass_i,
     input  logic [    LogPorts:0][NumPorts-1:0] fault_fabric_dead_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [  NumBoxes-1:0]               fault_fabric_stagem_fault_i,
     input  logic [  NumPorts-1:0][GenWidth-1:0] fault_fabric_gen_i,
     output logic [  NumPorts-1:0]               fabric_fault_stale_o,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [  NumBoxes-1:0]               fabric_all_stagem_active_o,
     output logic [  NumBoxes-1:0]               fabric_all_stage0_active_o,
     output logic                                fabric_fault_switch_done_o,
@@ -47,6 +47,10 @@ module uk_fabric
 );
 
   localparam int unsigned StageM = LogPorts;
+  localparam int unsigned FifoCountWidth = $clog2(DataFifoDepth + 1);
+  localparam logic [NumVcs-1:0][CreditWidth-1:0] CreditsFull = {
+    CreditWidth'(AckFifoDepth), CreditWidth'(DataFifoDepth)
+  };
   localparam uk_flit_t IdleFlit = '0;
   localparam uk_link_rsp_t IdleRsp = '{credit: '0, empty: '1, blocked: '0};
   localparam uk_flit_t AbortFlit = make_flit(1'(VcData), 1'b0, 1'b1, 1'b1, '0);
@@ -84,10 +88,14 @@ module uk_fabric
   logic box_out_resync[LogPorts+1][NumPorts];
   logic box_in_parity_error[LogPorts+1][NumPorts];
   logic box_in_misroute[LogPorts+1][NumPorts];
+  logic box_in_overflow[LogPorts+1][NumPorts];
   logic box_out_watchdog[LogPorts+1][NumPorts];
   logic [NumVcs-1:0] box_out_worm_open[LogPorts+1][NumPorts];
   logic [NumVcs-1:0] box_out_credits_home[LogPorts+1][NumPorts];
   logic box_in_mcast_present[LogPorts+1][NumPorts];
+  logic box_in_stale[LogPorts+1][NumPorts];
+  logic [NumVcs-1:0][FifoCountWidth-1:0] box_in_count[LogPorts+1][NumPorts];
+  logic [NumVcs-1:0][CreditWidth-1:0] box_out_credit[LogPorts+1][NumPorts];
 
   logic [LogPorts:0][NumBoxes-1:0][1:0] box_firewall_drop;
   logic [LogPorts:0][NumBoxes-1:0][1:0] box_overflow;
@@ -127,6 +135,10 @@ module uk_fabric
       logic         [1:0][NumVcs-1:0] out_worm_open;
       logic         [1:0][NumVcs-1:0] out_credits_home;
       logic         [1:0]             in_mcast_present;
+      logic         [1:0][GenWidth-1:0] in_gen;
+      logic         [1:0]             in_stale;
+      logic         [1:0][NumVcs-1:0][FifoCountWidth-1:0] in_fifo_count;
+      logic         [1:0][NumVcs-1:0][CreditWidth-1:0] out_credit_count;
       logic                           forced;
 
       for (genvar side = 0; side < 2; side++) begin : g_side
@@ -138,15 +150,20 @@ module uk_fabric
         assign out_dead[side]                     = box_out_dead[stage][Label];
         assign out_hold[side]                     = box_out_hold[stage][Label];
         assign out_resync[side]                   = box_out_resync[stage][Label];
+        assign in_gen[side]                       = fault_fabric_gen_i[Label];
 
         assign box_in_rsp[stage][Label]           = in_rsp[side];
         assign box_out_flit[stage][Label]         = out_flit[side];
         assign box_in_parity_error[stage][Label]  = in_parity_error[side];
         assign box_in_misroute[stage][Label]      = in_misroute[side];
+        assign box_in_overflow[stage][Label]      = in_overflow[side];
         assign box_out_watchdog[stage][Label]     = out_watchdog[side];
         assign box_out_worm_open[stage][Label]    = out_worm_open[side];
         assign box_out_credits_home[stage][Label] = out_credits_home[side];
         assign box_in_mcast_present[stage][Label] = in_mcast_present[side];
+        assign box_in_stale[stage][Label]         = in_stale[side];
+        assign box_in_count[stage][Label]         = in_fifo_count[side];
+        assign box_out_credit[stage][Label]       = out_credit_count[side];
       end
 
       // Stages m and 0 join partitions only through bit 0, which is never fixed.
@@ -176,6 +193,7 @@ module uk_fabric
           .out_hold_i        (out_hold),
           .out_resync_i      (out_resync),
           .watchdog_limit_i  (csr_fabric_watchdog_limit_i),
+          .in_gen_i          (in_gen),
           .in_parity_error_o (in_parity_error),
           .in_misroute_o     (in_misroute),
           .in_overflow_o     (in_overflow),
@@ -183,7 +201,10 @@ module uk_fabric
           .out_watchdog_o    (out_watchdog),
           .out_worm_open_o   (out_worm_open),
           .out_credits_home_o(out_credits_home),
-          .in_mcast_present_o(in_mcast_present)
+          .in_mcast_present_o(in_mcast_present),
+          .in_stale_o        (in_stale),
+          .in_fifo_count_o   (in_fifo_count),
+          .out_credit_count_o(out_credit_count)
       );
     end
   end
@@ -228,6 +249,42 @@ module uk_fabric
         inject_mcast_open_q[port] <= flit.tail ? 1'b0 :
             (flit.head ? mcast_head : inject_mcast_open_q[port]);
       end
+    end
+  end
+
+  // LINKS RETURNING FROM DEAD
+  // A dead receiver flushes its FIFOs without credits and the purging sender may still
+  // put an aborted tail on the link, so the sender's counters are wrong when the mark
+  // clears. The sender is kept in resync until its receiver has been empty with the link
+  // idle for two cycles, and then starts full.
+  logic [StageM:1][NumPorts-1:0] revive_resync;
+
+  for (genvar level = 1; level <= StageM; level++) begin : g_revive
+    for (genvar label = 0; label < NumPorts; label++) begin : g_label
+      logic dead_q;
+      logic revive_q;
+      logic quiet_now;
+      logic quiet_q;
+
+      assign quiet_now = (link_rsp[level][label].empty == '1) && !link_flit[level][label].valid;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          dead_q   <= 1'b0;
+          revive_q <= 1'b0;
+          quiet_q  <= 1'b0;
+        end else begin
+          dead_q  <= fault_fabric_dead_i[level][label];
+          quiet_q <= quiet_now;
+          if (dead_q && !fault_fabric_dead_i[level][label]) begin
+            revive_q <= 1'b1;
+          end else if (quiet_now && quiet_q) begin
+            revive_q <= 1'b0;
+          end
+        end
+      end
+
+      assign revive_resync[level][label] = revive_q;
     end
   end
 
@@ -287,11 +344,13 @@ module uk_fabric
 
       // Sender controls
       assign fabric_tx_hold_o[Port] = stagem_hold[box];
-      assign fabric_tx_resync_o[Port] = stagem_resync[box];
+      assign fabric_tx_resync_o[Port] = stagem_resync[box] ||
+          (revive_resync[StageM][Port] && !stagem_in_path[box]);
       assign box_in_dead[StageM][Port] = !stagem_in_path[box];
       assign box_out_dead[StageM][Port] = !stagem_in_path[box] || fault_fabric_dead_i[StageM][Port];
       assign box_out_hold[StageM][Port] = '0;
-      assign box_out_resync[StageM][Port] = stagem_box_resync[box];
+      assign box_out_resync[StageM][Port] = stagem_box_resync[box] ||
+          revive_resync[StageM][Port];
     end
 
     uk_fabric_switch #(
@@ -326,10 +385,11 @@ module uk_fabric
       assign box_out_dead[stage][label] = fault_fabric_dead_i[stage][label];
       if (stage == 1) begin : g_feeds_stage0
         assign box_out_hold[stage][label]   = stage0_hold[label/2];
-        assign box_out_resync[stage][label] = stage0_resync[label/2];
+        assign box_out_resync[stage][label] = stage0_resync[label/2] ||
+            revive_resync[stage][label];
       end else begin : g_plain
         assign box_out_hold[stage][label]   = '0;
-        assign box_out_resync[stage][label] = 1'b0;
+        assign box_out_resync[stage][label] = revive_resync[stage][label];
       end
     end
   end
@@ -416,10 +476,13 @@ module uk_fabric
       (stage0_in_path == ~fault_fabric_stage0_bypass_i);
 
   // LINK EVENTS
-  // Parity and misroute come from the link's receiver and the watchdog from its sender.
-  // A box out of the path, a sender in resync and the injection link behind a bypassed
-  // stage-m box report nothing.
+  // Parity, misroute and overflow come from the link's receiver and the watchdog from its
+  // sender. A box out of the path, a sender in resync and the injection link behind a
+  // bypassed stage-m box report nothing.
   uk_link_event_t [LogPorts:0][NumPorts-1:0] link_event;
+  logic           [  NumBoxes-1:0]             stagem_path;
+
+  assign stagem_path = stagem_in_path & stagem_connect;
 
   for (genvar label = 0; label < NumPorts; label++) begin : g_event
     localparam int unsigned Box = label / 2;
@@ -442,25 +505,15 @@ module uk_fabric
               parity: box_in_parity_error[level-1][label] && receiver_in_path,
               misroute: box_in_misroute[level-1][label] && receiver_in_path,
               watchdog: box_out_watchdog[level][label] && !box_out_resync[level][label],
-              overflow: 1'b0
+              overflow: box_in_overflow[level-1][label] && receiver_in_path
           };
     end
 
     assign link_event[StageM][label] = '{
-            parity:
-            box_in_parity_error[StageM-1][label]
-            &&
-            stagem_in_path[Box]
-            &&
-            stagem_connect[Box],
-            misroute:
-            box_in_misroute[StageM-1][label]
-            &&
-            stagem_in_path[Box]
-            &&
-            stagem_connect[Box],
+            parity: box_in_parity_error[StageM-1][label] && stagem_path[Box],
+            misroute: box_in_misroute[StageM-1][label] && stagem_path[Box],
             watchdog: box_out_watchdog[StageM][label] && !box_out_resync[StageM][label],
-            overflow: 1'b0
+            overflow: box_in_overflow[StageM-1][label] && stagem_path[Box]
         };
   end
 
@@ -502,8 +555,8 @@ module uk_fabric
       end
 
       // A dead output purges, so its counter is not waited on.
-      assign box_idle = (box_in_rsp[stage][label].empty == '1) && (out_link_dead ||
-          (!box_out_flit[stage][label].valid && (box_out_credits_home[stage][label] == '1)));
+      assign box_idle = (box_in_count[stage][label] == '0) && (out_link_dead ||
+          (!box_out_flit[stage][label].valid && (box_out_credit[stage][label] == CreditsFull)));
       assign stage_idle[stage] = box_idle || !box_counted;
       assign stage_mcast[stage] = box_in_mcast_present[stage][label] && box_counted;
     end
@@ -528,6 +581,70 @@ module uk_fabric
       .mcast_present_o (fabric_part_mcast_present_o)
   );
 
-  assign fabric_fault_stale_o = '0;
+  // PREVIOUS-GENERATION PRESENCE
+  // Box FIFOs and links are compared one cycle late and ORed per label in a second
+  // cycle. The injection link is also compared in the cycle it carries the head, so the
+  // bit follows the port's own one-cycle-late report without a gap. The two cycles after
+  // a generation change read high, because the late compares still used the old value.
+  logic [NumPorts-1:0][GenWidth-1:0] gen_q;
+  logic [NumPorts-1:0]               gen_moved_q;
+  logic [NumPorts-1:0]               inject_stale;
+  logic [NumPorts-1:0]               inject_stale_q;
+  logic [NumPorts-1:0]               link_stale_q;
+  logic [NumPorts-1:0]               label_stale;
+  logic [NumPorts-1:0]               label_stale_q;
+  logic [NumPorts-1:0]               label_stale_last_q;
+
+  for (genvar label = 0; label < NumPorts; label++) begin : g_stale
+    logic [GenWidth-1:0] gen_previous;
+    logic [  StageM:0] level_stale;
+    logic [  StageM:0] fifo_stale;
+
+    assign gen_previous = fault_fabric_gen_i[label] - 1'b1;
+    assign inject_stale[label] = tx_fabric_flit_i[label].valid && tx_fabric_flit_i[label].head &&
+        (tx_fabric_flit_i[label].data[GenWidth-1:0] == gen_previous);
+
+    for (genvar level = 0; level <= StageM; level++) begin : g_level
+      assign level_stale[level] = link_flit[level][label].valid && link_flit[level][label].head &&
+          (link_flit[level][label].data[GenWidth-1:0] == gen_previous);
+      assign fifo_stale[level] = box_in_stale[level][label];
+    end
+
+    assign label_stale[label] = (|fifo_stale) || link_stale_q[label] || inject_stale[label] ||
+        inject_stale_q[label];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        link_stale_q[label] <= 1'b0;
+      end else begin
+        link_stale_q[label] <= |level_stale;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q              <= '0;
+      gen_moved_q        <= '0;
+      inject_stale_q     <= '0;
+      label_stale_q      <= '0;
+      label_stale_last_q <= '0;
+    end else begin
+      gen_q              <= fault_fabric_gen_i;
+      inject_stale_q     <= inject_stale;
+      label_stale_q      <= label_stale;
+      label_stale_last_q <= label_stale_q;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        gen_moved_q[port] <= fault_fabric_gen_i[port] != gen_q[port];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      fabric_fault_stale_o[port] = label_stale_q[port] || label_stale_last_q[port] ||
+          gen_moved_q[port] || (fault_fabric_gen_i[port] != gen_q[port]);
+    end
+  end
 
 endmodule

@@ -26,6 +26,8 @@ module uk_box_chk
     input logic         [           1:0]             out_watchdog_o,
     input logic         [           1:0][NumVcs-1:0] out_worm_open_o,
     input logic         [           1:0][NumVcs-1:0] out_credits_home_o,
+    input logic         [           1:0][GenWidth-1:0] in_gen_i,
+    input logic         [           1:0]             in_stale_o,
 
     // INTERNAL
     input logic [NumSides-1:0][NumVcs-1:0][ CountWidth-1:0] fifo_count,
@@ -296,6 +298,76 @@ module uk_box_chk
       assert property (@(posedge clk_i) disable iff (in_reset)
           !in_dead_i[side] |-> in_rsp_o[side].empty[vc] == (fifo_count[side][vc] == '0));
     end
+  end
+
+  // PREVIOUS-GENERATION HEADS
+  // Every accepted flit is queued here with its head bit and generation, and in_stale_o
+  // must report a queued head of the generation before in_gen_i, one cycle late.
+  for (genvar side = 0; side < NumSides; side++) begin : g_stale
+    logic [NumVcs-1:0] expected_q;
+
+    for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+      localparam int Depth = depth_of(vc);
+      logic [DataFifoDepth-1:0]               model_head_q;
+      logic [DataFifoDepth-1:0][GenWidth-1:0] model_gen_q;
+      int                                     model_count_q;
+      logic                                   accept;
+      logic                                   remove;
+      logic                                   any_stale;
+
+      assign accept = in_flit_i[side].valid && !in_dead_i[side] &&
+          (in_flit_i[side].vc == 1'(vc)) && (in_flit_i[side].frame_parity == frame_parity(
+          in_flit_i[side].vc, in_flit_i[side].head, in_flit_i[side].tail, in_flit_i[side].poison
+      )) && (model_count_q < Depth);
+      assign remove = (fifo_pop[side][vc] || in_dead_i[side]) && (model_count_q > 0);
+
+      always_comb begin
+        any_stale = 1'b0;
+        for (int entry = 0; entry < Depth; entry++) begin
+          if (entry < model_count_q && model_head_q[entry] &&
+              model_gen_q[entry] == GenWidth'(in_gen_i[side] - 1)) begin
+            any_stale = 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          model_head_q  <= '0;
+          model_gen_q   <= '0;
+          model_count_q <= 0;
+          expected_q[vc] <= 1'b0;
+        end else begin
+          automatic logic [DataFifoDepth-1:0] heads = model_head_q;
+          automatic logic [DataFifoDepth-1:0][GenWidth-1:0] gens = model_gen_q;
+          automatic int count = model_count_q;
+          if (remove) begin
+            for (int entry = 0; entry < DataFifoDepth - 1; entry++) begin
+              heads[entry] = heads[entry+1];
+              gens[entry]  = gens[entry+1];
+            end
+            count = count - 1;
+          end
+          if (accept) begin
+            heads[count] = in_flit_i[side].head;
+            gens[count]  = in_flit_i[side].data[GenWidth-1:0];
+            count = count + 1;
+          end
+          model_head_q   <= heads;
+          model_gen_q    <= gens;
+          model_count_q  <= count;
+          expected_q[vc] <= any_stale;
+        end
+      end
+
+      a_stale_model_count :
+      assert property (@(posedge clk_i) disable iff (in_reset)
+          model_count_q == int'(fifo_count[side][vc]));
+    end
+
+    a_stale_report :
+    assert property (@(posedge clk_i) disable iff (in_reset) in_stale_o[side] == (|expected_q))
+    else $error("stale report %0d on input %0d, expected %0d", in_stale_o[side], side, expected_q);
   end
 
   // Broadcast: while both data VCs are owned by one input, a data flit leaves on

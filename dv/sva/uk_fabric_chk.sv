@@ -13,6 +13,7 @@ module uk_fabric_chk
     input uk_flit_t     [NumPorts-1:0]               tx_fabric_flit_i,
     input uk_link_rsp_t [NumPorts-1:0]               fabric_tx_rsp_o,
     input logic         [NumPorts-1:0]               fabric_tx_resync_o,
+    input logic         [NumPorts-1:0][NumVcs-1:0]   fabric_tx_hold_o,
     input uk_link_rsp_t [NumPorts-1:0]               rx_fabric_rsp_i,
     input logic         [  LogPorts:0][NumBoxes-1:0] part_fabric_forced_i,
 
@@ -24,13 +25,19 @@ module uk_fabric_chk
     input logic                                         box_in_dead         [LogPorts+1][NumPorts],
     input logic                                         box_out_dead        [LogPorts+1][NumPorts],
     input logic                                         box_out_resync      [LogPorts+1][NumPorts],
+    input logic         [NumVcs-1:0]                    box_out_hold        [LogPorts+1][NumPorts],
     input logic                                         box_in_parity_error [LogPorts+1][NumPorts],
     input logic                                         box_out_watchdog    [LogPorts+1][NumPorts],
     input logic         [NumVcs-1:0]                    box_out_worm_open   [LogPorts+1][NumPorts],
     input logic         [NumVcs-1:0]                    box_out_credits_home[LogPorts+1][NumPorts],
     input logic         [LogPorts:0][NumBoxes-1:0][1:0] box_overflow,
+    input logic [NumVcs-1:0][$clog2(DataFifoDepth+1)-1:0] box_in_count[LogPorts+1][NumPorts],
+    input logic [NumVcs-1:0][CreditWidth-1:0] box_out_credit[LogPorts+1][NumPorts],
 
     input logic [NumBoxes-1:0]      fault_fabric_stagem_fault_i,
+    input logic [NumPorts-1:0][GenWidth-1:0] fault_fabric_gen_i,
+    input logic [NumPorts-1:0]      fabric_fault_stale_o,
+    input logic                     box_in_stale[LogPorts+1][NumPorts],
     input logic [NumBoxes-1:0]      stagem_in_path,
     input logic [NumBoxes-1:0]      stagem_connect,
     input logic [NumBoxes-1:0][1:0] stagem_abort,
@@ -79,8 +86,6 @@ module uk_fabric_chk
   // sender credits + flit on the link + receiver FIFO + credit pulse = depth.
   for (genvar level = 1; level <= StageM; level++) begin : g_level
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
-      localparam int unsigned SendBox = box_of(level, label);
-      localparam int unsigned SendSide = side_of(level, label);
       localparam int unsigned RecvBox = box_of(level - 1, label);
       localparam int unsigned RecvSide = side_of(level - 1, label);
       logic connected;
@@ -125,10 +130,8 @@ module uk_fabric_chk
         int unsigned receiver_count;
         int unsigned total;
 
-        assign sender_credits =
-            int'(g_stage[level].g_box[SendBox].u_box.credit_count[SendSide][vc]);
-        assign receiver_count =
-            int'(g_stage[level-1].g_box[RecvBox].u_box.fifo_count[RecvSide][vc]);
+        assign sender_credits = int'(box_out_credit[level][label][vc]);
+        assign receiver_count = int'(box_in_count[level-1][label][vc]);
         assign total = sender_credits + receiver_count +
             int'(box_in_flit[level-1][label].valid && (box_in_flit[level-1][label].vc == vc[0])) +
             int'(box_in_rsp[level-1][label].credit[vc]);
@@ -199,11 +202,9 @@ module uk_fabric_chk
       // Receiver holdings as seen from the port, through the multiplexer
       always_comb begin
         if (stagem_in_path[Box]) begin
-          held = int'(g_stage[StageM].g_box[Box].u_box.fifo_count[port%2][vc]) +
-              int'(fabric_tx_rsp_o[port].credit[vc]);
+          held = int'(box_in_count[StageM][port][vc]) + int'(fabric_tx_rsp_o[port].credit[vc]);
         end else begin
-          held = int'(g_stage[StageM-1].g_box[box_of(StageM-1, port)].u_box.fifo_count[
-                      side_of(StageM-1, port)][vc]) + int'(fabric_tx_rsp_o[port].credit[vc]);
+          held = int'(box_in_count[StageM-1][port][vc]) + int'(fabric_tx_rsp_o[port].credit[vc]);
         end
       end
 
@@ -283,6 +284,57 @@ module uk_fabric_chk
             label
         );
     end
+  end
+
+  // PREVIOUS-GENERATION PRESENCE
+  // A previous-generation head on the injection link is reported in the next two cycles,
+  // one on any other link two cycles later, and one in a box FIFO (reported by the box a
+  // cycle late) in the cycle after the box reports it.
+  for (genvar label = 0; label < NumPorts; label++) begin : g_stale
+    logic [StageM:0] link_held;
+    logic            inject_held;
+    logic            fifo_held;
+    logic            inject_q;
+    logic            inject_past_q;
+    logic            link_q;
+    logic            link_past_q;
+    logic            fifo_q;
+
+    for (genvar level = 0; level <= StageM; level++) begin : g_level
+      assign link_held[level] = link_flit[level][label].valid && link_flit[level][label].head &&
+          (link_flit[level][label].data[GenWidth-1:0] ==
+           GenWidth'(fault_fabric_gen_i[label] - 1));
+      end
+    assign inject_held = tx_fabric_flit_i[label].valid && tx_fabric_flit_i[label].head &&
+        (tx_fabric_flit_i[label].data[GenWidth-1:0] == GenWidth'(fault_fabric_gen_i[label] - 1));
+
+    always_comb begin
+      fifo_held = 1'b0;
+      for (int level = 0; level <= StageM; level++) begin
+        fifo_held |= box_in_stale[level][label];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inject_q      <= 1'b0;
+        inject_past_q <= 1'b0;
+        link_q        <= 1'b0;
+        link_past_q   <= 1'b0;
+        fifo_q        <= 1'b0;
+      end else begin
+        inject_q      <= inject_held;
+        inject_past_q <= inject_q;
+        link_q        <= |link_held;
+        link_past_q   <= link_q;
+        fifo_q        <= fifo_held;
+      end
+    end
+
+    a_stale_reported :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        (inject_q || inject_past_q || link_past_q || fifo_q) |-> fabric_fault_stale_o[label])
+    else $error("previous-generation head for label %0d not reported", label);
   end
 
   // LINK SWITCHING
@@ -396,6 +448,38 @@ module uk_fabric_chk
           stagem_connect[box]
       ) && !stagem_in_path[box] && stagem_cut_q) |-> stagem_aborted_q[side])
       else $error("stage-m box %0d bypassed without an aborted tail on link %0d", box, Port);
+
+      // The acknowledgment VC is held only with the data VC, and a drained switch holds
+      // it only once the data VC is outside a worm.
+      logic inject_ack_hold_q;
+      logic stage1_ack_hold_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          inject_ack_hold_q <= 1'b0;
+          stage1_ack_hold_q <= 1'b0;
+        end else begin
+          inject_ack_hold_q <= fabric_tx_hold_o[Port][VcAck];
+          stage1_ack_hold_q <= box_out_hold[1][Port][VcAck];
+        end
+      end
+
+      a_inject_ack_hold :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+          fabric_tx_hold_o[Port][VcAck] |-> fabric_tx_hold_o[Port][VcData])
+      else $error("port %0d held on acknowledgments alone", Port);
+
+      a_inject_ack_hold_drained :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+          (fabric_tx_hold_o[Port][VcAck] && !inject_ack_hold_q && !fabric_tx_resync_o[Port]) |->
+          !inject_open_q[side][VcData])
+      else $error("port %0d acknowledgments held inside a data worm", Port);
+
+      a_stage1_ack_hold_drained :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+          (box_out_hold[1][Port][VcAck] && !stage1_ack_hold_q && !box_out_resync[1][Port]) |->
+          (box_out_hold[1][Port][VcData] && !box_out_worm_open[1][Port][VcData]))
+      else $error("stage-1 link %0d acknowledgments held inside a data worm", Port);
 
       // A healthy box leaves the path only at a worm boundary on both sides.
       logic [NumVcs-1:0] out_open_last_q;

@@ -1,4 +1,5 @@
-"""Smoke tests for an 8-port uk_fabric: delivery, latency, link switching, drain and multicast presence.
+"""Smoke tests for a 64-port uk_fabric: delivery, latency, link switching, drain,
+multicast and previous-generation presence, link events.
 
 Expected values come from the link rules and the routing rules of the specification: a
 head takes two cycles per box, a packet reaches the ports its tag names, and a drained
@@ -13,8 +14,8 @@ from cocotb.clock import Clock
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-NUM_PORTS = 8
-LOG_PORTS = 3
+NUM_PORTS = 64
+LOG_PORTS = 6
 NUM_BOXES = NUM_PORTS // 2
 FLIT_BITS = 39
 RSP_BITS = 6
@@ -207,12 +208,14 @@ class Bench:
         dut.rst_ni.value = 1
         await RisingEdge(dut.clk_i)
 
-    def packet(self, source, dest, length, bcast=0, path=0, ack=False):
+    def packet(self, source, dest, length, bcast=0, path=0, ack=False, gen=None):
         seq = self.next_seq
         self.next_seq += 1
         vc = VC_ACK if ack else VC_DATA
         head = header(dest, source, bcast=0 if ack else bcast, path=path, ack=int(ack),
                       seq=seq)
+        if gen is not None:
+            head = (head & ~0x7FF) | ((seq & 0x1FF) << 2) | gen
         if ack:
             flits = [make_flit(vc, 1, 1, 0, head)]
         else:
@@ -294,13 +297,22 @@ class Bench:
         return missing
 
 
+# Every destination from port 0, and from every port its neighbour, its complement and
+# two spread destinations, so every box is crossed with every straight and exchange.
+LATENCY_PAIRS = sorted({(0, dest) for dest in range(NUM_PORTS)}
+                       | {(source, dest) for source in range(NUM_PORTS)
+                          for dest in (source ^ 1, source ^ (NUM_PORTS - 1),
+                                       (source + 1) % NUM_PORTS, (5 * source + 3) % NUM_PORTS)})
+
+
 def boxes_on_path(stagem_in_path):
     return LOG_PORTS + (1 if stagem_in_path else 0)
 
 
 @cocotb.test()
 async def zero_load_latency(dut):
-    """Every pair, one packet at a time: a head takes two cycles per box."""
+    """One packet at a time over a set of pairs that crosses every box both ways: a head
+    takes two cycles per box."""
     bench = Bench(dut, 1)
     await bench.start(stagem_enable=0)
     for enabled in (0, 1):
@@ -308,8 +320,8 @@ async def zero_load_latency(dut):
             dut.fault_fabric_stagem_enable_i.value = (1 << NUM_BOXES) - 1
             await bench.settle()
             assert get_bits(dut.fabric_all_stagem_active_o) == (1 << NUM_BOXES) - 1
-        for source in range(NUM_PORTS):
-            for dest in range(NUM_PORTS):
+        for source, dest in LATENCY_PAIRS:
+            if True:
                 path = (source + dest) & 1 if enabled else 0
                 words = bench.packet(source, dest, 4, path=path)
                 await bench.settle()
@@ -392,7 +404,7 @@ async def dead_stage0_with_full_receiver(dut):
     await bench.start(stagem_enable=0b1111, stage0_bypass=0)
     bench.pop_override = {2: 0.0, 3: 0.0}
     for _ in range(6):
-        for source in range(NUM_PORTS):
+        for source in range(8):
             bench.packet(source, 2 + (source & 1), 12, path=(source ^ (2 + (source & 1))) & 1)
             bench.packet(source, 2 + (source & 1), 1, path=(source ^ (2 + (source & 1))) & 1,
                          ack=True)
@@ -787,3 +799,173 @@ async def healthy_stagem_leave_under_traffic(dut):
     assert sum(bench.rx[p].aborted for p in (0, 1)) > 0, "cut worm not closed as aborted"
     assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
     bench.check_delivery(allow_loss=True)
+
+
+# PREVIOUS-GENERATION PRESENCE
+@cocotb.test()
+async def previous_generation_presence(dut):
+    """Ports 0-3 and 4-7 run as two partitions with their own generations, the other
+    ports stay idle at generation 0. A head that
+    carries the generation before its partition's own must be reported from the cycle
+    after it is put on the injection link until it has left the ejection link, also
+    when a bump makes the heads in flight stale, and no bit may read high more than
+    four cycles after the last such head has left or later than three cycles after a
+    generation change."""
+    bench = Bench(dut, 11)
+    bench.pop_chance = 0.5
+    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    gens = [2, 1]
+    dut.fault_fabric_gen_i.value = sum(gens[p // 4] << (2 * p) for p in range(8))
+    heads = {}
+    gen_changed = {"cycle": 0}
+    misses = []
+    spurious = []
+    seen = {"high": 0, "checked_low": 0}
+
+    def monitor(bench):
+        stale = get_bits(bench.dut.fabric_fault_stale_o)
+        gen_all = get_bits(bench.dut.fault_fabric_gen_i)
+        t = bench.cycle
+        for part in (0, 1):
+            current = (gen_all >> (8 * part)) & 3
+            previous = (current - 1) & 3
+            bits = (stale >> (4 * part)) & 0xF
+            must = False
+            may = False
+            for data, (source, dest, gen) in heads.items():
+                if source // 4 != part or gen != previous or data not in bench.inject_cycle:
+                    continue
+                injected = bench.inject_cycle[data]
+                arrived = bench.arrive_cycle.get((dest, data))
+                if injected <= t - 1 and arrived is None:
+                    must = True
+                if injected <= t and (arrived is None or arrived >= t - 4):
+                    may = True
+            if must:
+                seen["high"] += 1
+                if not bits:
+                    misses.append((t, part))
+            if not may and t - gen_changed["cycle"] > 3:
+                seen["checked_low"] += 1
+                if bits:
+                    spurious.append((t, part))
+
+    bench.monitors.append(monitor)
+
+    async def traffic(cycles, stale_share):
+        for _ in range(cycles):
+            for source in range(8):
+                if bench.rng.random() < 0.06:
+                    part = source // 4
+                    dest = 4 * part + bench.rng.randrange(4)
+                    gen = gens[part]
+                    if part == 0 and bench.rng.random() < stale_share:
+                        gen = (gen - 1) & 3
+                    ack = bench.rng.random() < 0.3
+                    words = bench.packet(source, dest, bench.rng.randint(1, 16),
+                                         path=bench.rng.randrange(2), ack=ack, gen=gen)
+                    heads[words[0]] = (source, dest, gen)
+            await bench.run(1)
+
+    await traffic(400, 0.3)
+    # Bump partition 0 with current heads in flight, they become the stale ones
+    gens[0] = 3
+    dut.fault_fabric_gen_i.value = sum(gens[p // 4] << (2 * p) for p in range(8))
+    gen_changed["cycle"] = bench.cycle + 1
+    await traffic(300, 0.0)
+    await bench.settle()
+    bench.check_delivery()
+    assert seen["high"] > 50, "too few cycles with a previous-generation head in flight"
+    assert seen["checked_low"] > 50, "too few cycles checked for a clear bit"
+    assert not misses, f"previous-generation head not reported at (cycle, partition) {misses[:5]}"
+    assert not spurious, f"bit high with no such head at (cycle, partition) {spurious[:5]}"
+
+
+# OVERFLOW EVENTS
+@cocotb.test()
+async def overflow_event_on_full_fifo(dut):
+    """A flit forced onto a link whose receiving box FIFO is full is dropped and reported
+    once, both as an overflow event of that link and in the per-box overflow status."""
+    bench = Bench(dut, 12)
+    await bench.start(stagem_enable=0)
+    dut.u_fabric_chk.credit_check_enable.value = 0
+    bench.pop_override = {0: 0.0}
+    words = bench.packet(0, 0, 16)
+    await bench.run(80)
+    # Port 0 stalls, so the worm fills every data FIFO on its path. Stage-2 output link 0
+    # feeds input 0 of stage-1 box 0.
+    await FallingEdge(dut.clk_i)
+    dut.link_flit[2][0].value = Force(make_flit(VC_DATA, 0, 0, 0, 0x5A5A5A5A))
+    await FallingEdge(dut.clk_i)
+    dut.link_flit[2][0].value = Release()
+    events = []
+    statuses = []
+    for _ in range(6):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        event_all = get_bits(dut.fabric_fault_event_o)
+        for level in range(LOG_PORTS + 1):
+            for label in range(NUM_PORTS):
+                if (event_all >> (4 * (level * NUM_PORTS + label))) & 1:
+                    events.append((level, label))
+        status = get_bits(dut.fabric_csr_overflow_o)
+        if status:
+            statuses.append(status)
+    assert events == [(2, 0)], f"overflow events {events}"
+    assert statuses == [1 << (2 * NUM_BOXES)], f"overflow status {statuses}"
+    await RisingEdge(dut.clk_i)
+    bench.pop_override = {}
+    await bench.settle()
+    assert words in bench.delivered(), "worm behind the dropped flit not delivered"
+
+
+# DEAD LINK MARKS
+@cocotb.test()
+async def dead_link_purge_and_return(dut):
+    """A stage-2 output link is marked dead under traffic: worms routed to it are purged
+    at its sender and cut at its receiver, every packet that avoids it arrives whole, and
+    no FIFO overflows. When the mark clears the link returns with its sender's counters
+    full, checked by the credit-conservation assertions, and carries traffic again."""
+    bench = Bench(dut, 13)
+    bench.pop_chance = 0.7
+    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    dead_label = 0b000
+    crossing = set()
+
+    def level2_label(source, dest, path):
+        return (dest & ~0b011 & (NUM_PORTS - 1)) | (source & 0b010) | ((source ^ path) & 1)
+
+    async def traffic(cycles, avoid):
+        for _ in range(cycles):
+            for source in range(NUM_PORTS):
+                if bench.rng.random() < 0.05:
+                    dest = bench.rng.randrange(NUM_PORTS)
+                    path = bench.rng.randrange(2)
+                    if avoid and level2_label(source, dest, path) == dead_label:
+                        continue
+                    ack = bench.rng.random() < 0.3
+                    words = bench.packet(source, dest, bench.rng.randint(1, 16), path=path,
+                                         ack=ack)
+                    if level2_label(source, dest, path) == dead_label:
+                        crossing.add(words)
+            await bench.run(1)
+
+    await traffic(300, avoid=False)
+    dut.fault_fabric_dead_i.value = 1 << (2 * NUM_PORTS + dead_label)
+    await traffic(300, avoid=True)
+    await bench.settle()
+    missing = bench.check_delivery(allow_loss=True)
+    assert set(missing) <= crossing, "a packet that avoids the dead link was lost"
+    assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+
+    # The mark clears, traffic over the link again
+    bench.sent = {}
+    for rx in bench.rx:
+        rx.packets = []
+    dut.fault_fabric_dead_i.value = 0
+    crossing.clear()
+    await traffic(400, avoid=False)
+    await bench.settle()
+    assert crossing, "no traffic crossed the returned link"
+    bench.check_delivery()
+    assert sum(rx.aborted for rx in bench.rx) == 0, "aborted worm on a live fabric"
