@@ -1,4 +1,4 @@
-"""Builds an 8-port uk_fabric with its boxes and bound checkers in Verilator and runs the smoke tests."""
+"""Builds a 64-port uk_fabric with its boxes and bound checkers in Verilator and runs the smoke tests."""
 
 import sys
 from pathlib import Path
@@ -33,10 +33,12 @@ def main():
     runner.build(
         sources=[ROOT / source for source in SOURCES],
         hdl_toplevel="uk_fabric",
-        parameters={"NumPorts": 8},
+        parameters={"NumPorts": 64},
         build_dir=build_dir,
+        # The generated model is over a thousand files at 64 ports, and the tests spend
+        # their time in Python, so the C++ is compiled without optimization.
         build_args=["-j", "2", "--assert", "-Wno-fatal", "--x-assign", "unique",
-                    "--x-initial", "unique"],
+                    "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"],
         always=True,
     )
     results = build_dir / "results.xml"

@@ -1,3 +1,0 @@
-`verilator_config
-
-hier_block -module "uk_box"
