@@ -153,7 +153,9 @@ cycle, then reduced over groups of eight labels and once more.
 
 ``fabric_part_drained_o`` is high in cycle t only when every label in the region
 (``(q & ~mask) == (base & ~mask)``) was idle in both cycles t-4 and t-3. The region must
-be held for four cycles before the bit is read.
+be held for four cycles before the bit is read. The lag is fixed at three cycles, so a
+flit injected after cycle t-3 is not covered, and the bit means drained only once the
+region's ports have put nothing on their injection links for four cycles.
 
 ``fabric_part_mcast_present_o[j]`` is high in cycle t when, in cycle t-2 or t-1, a box
 input of label j held or had open a multicast worm (``in_mcast_present_o``), or a
@@ -248,15 +250,20 @@ clears ``u_fabric.u_fabric_chk.credit_check_enable`` for that time.
 Smoke test
 ==========
 
-``dv/unit/fabric_smoke`` builds an 8-port fabric with real boxes and both checkers and
-runs nine cocotb tests against Python port models (``python3
+``dv/unit/fabric_smoke`` builds the 64-port fabric with real boxes and both checkers and
+runs thirteen cocotb tests against Python port models (``python3
 dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). ``make test``
-runs it beside the top-level tests.
+runs it beside the top-level tests. The build is flat. A hierarchical build with
+``uk_box`` as a Verilator hierarchy block compiles the seven box blocks but then still
+inlines every box into the parent (Verilator 5.052 does not reuse blocks of a
+parameterized module), so it only adds work.
 
-- Zero-load head latency for every pair, with stage m bypassed and enabled.
+- Zero-load head latency over a set of pairs that crosses every box straight and
+  exchanged, with stage m bypassed and enabled.
 - Enabling stage-m boxes and returning a stage-0 box under random traffic, with nothing
   lost, duplicated, aborted or misrouted.
-- Disabling a stage-m box and bypassing a stage-0 box under traffic, then clean delivery.
+- Cutting a faulty stage-m box and bypassing a stage-0 box under traffic, then clean
+  delivery.
 - Bypassing a stage-0 box while the ports behind it have stopped reading, so their FIFOs
   are full of flits that came through it.
 - Drain of a busy and an idle region, and multicast presence of a subcube multicast.
@@ -264,10 +271,20 @@ runs it beside the top-level tests.
   reported once.
 - A stage-m box switched in, and a stage-0 box returned, at ten phases of a 16-beat worm,
   with back-pressure and with a gappy sender: every packet whole, once and in order.
-- A stage-m box dropped as dead at seven phases, with a monitor that each new sender
-  leaves resync only after its receiver has been empty for two cycles.
+- A faulty stage-m box cut at seven phases, with a monitor that each new sender leaves
+  resync only after its receiver has been empty for two cycles.
 - A watchdog aborted tail swept over twelve delays around the switch: in the switch
   cycle both paths are cut, so it never reaches the new receiver.
+- Healthy stage-m boxes leaving the path under random traffic and at ten phases of a
+  16-beat worm with nothing lost or aborted, and a fault declared during the drain, which
+  cuts the box.
+- Previous-generation presence in two partitions under traffic and across a bump, against
+  a per-cycle model of which heads are in flight, in both directions (never missed, never
+  high without cause beyond the stated lag).
+- A flit forced onto a link into a full FIFO, reported once as a link overflow event and
+  in the box status.
+- A stage-2 link marked dead under traffic (only packets routed over it are lost) and
+  returned (its sender starts full and carries traffic again).
 
 An assertion failure stops the simulator, so the tests after it in the same run are
 reported as failed without running.

@@ -19,12 +19,12 @@ SOURCES = [
 
 
 # Stage 2 carries the directed tests, stage 6 the stage-m path bit and source check, and
-# the reduced sizes random traffic at stage 0 and at the stage below m.
+# stages 0 and 5 random traffic.
 BUILDS = [
     ("stage2", {"NumPorts": 64, "Stage": 2, "BoxIndex": 5}, "test_box_smoke"),
     ("stage_m", {"NumPorts": 64, "Stage": 6, "BoxIndex": 21}, "test_box_stage_m"),
-    ("ports8_stage0", {"NumPorts": 8, "Stage": 0, "BoxIndex": 2}, "test_box_generic"),
-    ("ports16_stage3", {"NumPorts": 16, "Stage": 3, "BoxIndex": 6}, "test_box_generic"),
+    ("stage0", {"NumPorts": 64, "Stage": 0, "BoxIndex": 2}, "test_box_generic"),
+    ("stage5", {"NumPorts": 64, "Stage": 5, "BoxIndex": 6}, "test_box_generic"),
 ]
 
 
