@@ -117,6 +117,12 @@ Limits
   return.
 - ``fabric_fault_switch_done_o`` is combinational from the targets, so the fault manager
   must not feed it back into a target in the same cycle.
+- A healthy stage-m box that leaves the path takes its exchange with it. A port that
+  still sends a head with the path bit set after the switch has it dropped as a misroute
+  at stage m-1, which counts against a healthy level-m link. The port must stop choosing
+  the secondary path when the enable falls, before the hold is released.
+- A box input FIFO overflow on an injection link is reported only in
+  ``fabric_csr_overflow_o``, because that link belongs to the port.
 
 Events
 ======

@@ -4,7 +4,10 @@ import sys
 from pathlib import Path
 from xml.etree import ElementTree
 
+from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import get_runner
+
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 ROOT = Path(__file__).resolve().parents[3]
 SOURCES = [
@@ -35,10 +38,11 @@ def main():
         hdl_toplevel="uk_fabric",
         parameters={"NumPorts": 64},
         build_dir=build_dir,
-        # The generated model is over a thousand files at 64 ports, and the tests spend
-        # their time in Python, so the C++ is compiled without optimization.
+        # The generated model is over a thousand files at 64 ports and the tests spend
+        # their time in Python, so the C++ is compiled at -O1, which follows and
+        # overrides the default -Os.
         build_args=["-j", "2", "--assert", "-Wno-fatal", "--x-assign", "unique",
-                    "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"],
+                    "--x-initial", "unique", "-CFLAGS", "-O1"],
         always=True,
     )
     results = build_dir / "results.xml"
