@@ -951,7 +951,15 @@ async def dead_link_purge_and_return(dut):
             await bench.run(1)
 
     await traffic(300, avoid=False)
+    # A worm from 0 to a stalled port 1 fills the receiving FIFO and is open on the link
+    # when the mark rises, so the flush and the purge both cost the sender credits.
+    bench.pop_override = {1: 0.0}
+    crossing.add(bench.packet(0, 1, 16))
+    await run_until_worm_open(bench, 0)
+    await bench.run(30)
     dut.fault_fabric_dead_i.value = 1 << (2 * NUM_PORTS + dead_label)
+    await bench.run(20)
+    bench.pop_override = {}
     await traffic(300, avoid=True)
     await bench.settle()
     missing = bench.check_delivery(allow_loss=True)
