@@ -64,9 +64,16 @@ We cannot see the credit counters of a port, so an injection link counts as drai
 the fabric has seen its last worm close, the receiver reports the VC empty, and no flit
 or credit is on the link.
 
-A box that leaves the path (a stage-m enable falls, a stage-0 bypass rises) is treated as
-dead, because software and the fault manager bypass only faulty boxes. Its links cannot
-drain, so they are switched at once:
+A healthy stage-m box that leaves the path (its enable falls while
+``fault_fabric_stagem_fault_i`` is low, as when the last label of a partition is cleared)
+goes through the same four steps. Its injection links are held, and a VC counts as
+drained only when, in addition, the box output of that VC is outside a worm and holds no
+flit. No worm is cut and nothing is resent.
+
+A box that leaves the path as faulty (a stage-m enable falls with
+``fault_fabric_stagem_fault_i`` set, or a stage-0 bypass rises) is cut, because its links
+cannot drain. A fault declared while a healthy box is still draining cuts it from the
+hold states as well.
 
 #. The box is cut off and declared dead. Its former senders are held and put in resync.
 #. Each receiver that the box fed may hold the front of a worm. Once that receiver
@@ -79,8 +86,8 @@ drain, so they are switched at once:
 
 A worm cut this way is lost past the cut and delivered again by retransmission. A target
 that reverts while the data or acknowledgment VC is still draining ends the sequence with
-nothing switched. A box that is dropped while it is still entering the path goes through
-the dead sequence.
+nothing switched. A faulty box that is dropped while it is still entering the path goes
+through the cut sequence once it is in.
 
 ``fabric_fault_switch_done_o`` is high when every sequencer is idle and every box is in its
 target state. It is low in the cycle in which a target changes.
@@ -93,6 +100,13 @@ and its receiver abort and ignore it. Level m is the multiplexer output, so a de
 level-m link also cuts the injection link while the stage-m box is bypassed. Level 0 is
 unused.
 
+While a link is dead its receiver flushes its FIFOs without returning credits, and the
+purging sender may still send an aborted tail into it, so the sender's counters are short
+when the mark clears. The sender is therefore held in resync from the cycle after the mark
+falls until the receiver has reported both FIFOs empty, with no flit on the link, for two
+cycles in a row. It then loads both counters full. For a level-m link behind a bypassed
+stage-m box the sender is the port (``fabric_tx_resync_o``).
+
 Limits
 ======
 
@@ -103,6 +117,12 @@ Limits
   return.
 - ``fabric_fault_switch_done_o`` is combinational from the targets, so the fault manager
   must not feed it back into a target in the same cycle.
+- A healthy stage-m box that leaves the path takes its exchange with it. A port that
+  still sends a head with the path bit set after the switch has it dropped as a misroute
+  at stage m-1, which counts against a healthy level-m link. The port must stop choosing
+  the secondary path when the enable falls, before the hold is released.
+- A box input FIFO overflow on an injection link is reported only in
+  ``fabric_csr_overflow_o``, because that link belongs to the port.
 
 Events
 ======
@@ -116,6 +136,12 @@ from the receiver of stage-i output link j and watchdog events from its sender.
 - Level m carries receiver events only while the stage-m box is in the path, because a
   bypassed box leaves the injection link, which belongs to the port.
 - A sender in resync and a box out of the path report nothing.
+
+The overflow bit reports a flit dropped at a full box input FIFO, on the link that feeds
+that input, with the same gating as parity and misroute. Level 0 carries none, because
+the ejection link's receiver is the port. An overflow at a stage-m box input comes from
+the injection link, which belongs to the port, so it appears only in
+``fabric_csr_overflow_o``.
 
 ``fabric_csr_firewall_o[i][b][k]`` and ``fabric_csr_overflow_o[i][b][k]`` are the
 per-input pulses of stage-i box b, registered once.
@@ -133,12 +159,40 @@ cycle, then reduced over groups of eight labels and once more.
 
 ``fabric_part_drained_o`` is high in cycle t only when every label in the region
 (``(q & ~mask) == (base & ~mask)``) was idle in both cycles t-4 and t-3. The region must
-be held for four cycles before the bit is read.
+be held for four cycles before the bit is read. The lag is fixed at three cycles, so a
+flit injected after cycle t-3 is not covered, and the bit means drained only once the
+region's ports have put nothing on their injection links for four cycles.
 
 ``fabric_part_mcast_present_o[j]`` is high in cycle t when, in cycle t-2 or t-1, a box
 input of label j held or had open a multicast worm (``in_mcast_present_o``), or a
 multicast worm was on injection link j. A multicast worm is a data worm whose head has a
 nonzero broadcast mask.
+
+Previous-generation presence
+============================
+
+``fabric_fault_stale_o[p]`` is high while a head flit (either VC) whose generation field
+(header bits [1:0]) equals ``fault_fabric_gen_i[p] - 1`` (mod 4) is held in a box input
+FIFO of label p or is on a link of label p. Every link of a packet inside a partition
+carries a label of that partition, so the generation of label p is the partition's own.
+The fault manager defers the partition's next bump while the bit is set.
+
+The bit is built in two registered steps. Each box input compares its FIFO shadow with
+the generation and registers the result (``in_stale_o``), the fabric compares every link
+and registers it, and then all of one label are ORed and registered again. The timing is
+as follows.
+
+- A head on injection link p in cycle t is reported in cycles t+1 and t+2. The port
+  reports its own queued heads one cycle late, so the two bits overlap at the handover.
+- A head in a box FIFO or on any other link in cycle t is reported in cycle t+2.
+- After the last such head has left (the ejection link in cycle t), the bit stays high
+  up to cycle t+3, which covers the handover to the port receiver.
+- In the cycle in which ``fault_fabric_gen_i[p]`` changes and in the next one the bit is
+  high, because the registered compares still used the old value.
+
+A head that is in the fabric is therefore never missed. The bit can only be late for a
+head that the port puts on the injection link in the current cycle, which the port's own
+bit covers.
 
 Fault injection
 ===============
@@ -171,8 +225,9 @@ firewall event without a cause.
 Checker
 =======
 
-``uk_fabric_chk`` is bound to the fabric and reads the box credit counters and FIFO
-counts through the hierarchy.
+``uk_fabric_chk`` is bound to the fabric. It reads the box credit counters and FIFO
+occupancies from the box status outputs (``out_credit_count_o``, ``in_fifo_count_o``)
+and never looks inside a box, so the box can be built as a separate Verilator block.
 
 - Credit conservation on every box-to-box link and VC while both ends are in the path:
   sender credits, flit on the link, receiver FIFO occupancy and credit pulse add up to the
@@ -187,6 +242,13 @@ counts through the hierarchy.
 - A box enters the path only when no worm is open on its senders, and every receiver of a
   dead box gets an aborted tail before the new sender is connected. No other flit reaches
   a cut link.
+- A stage-m box is cut only when it was declared faulty, and a healthy one leaves only
+  with no worm open on its injection links or outputs. Aborted tails come only from a cut.
+- The acknowledgment VC of a held sender is held only together with the data VC, and a
+  drained switch holds it only once the data VC is outside a worm.
+- A previous-generation head on a link, or reported by a box FIFO, is seen on
+  ``fabric_fault_stale_o`` within the lag above. The box checker predicts each box's
+  ``in_stale_o`` from a queue model of its FIFOs.
 
 A test that forces flits or credits away on a link breaks conservation on purpose. It
 clears ``u_fabric.u_fabric_chk.credit_check_enable`` for that time.
@@ -194,15 +256,20 @@ clears ``u_fabric.u_fabric_chk.credit_check_enable`` for that time.
 Smoke test
 ==========
 
-``dv/unit/fabric_smoke`` builds an 8-port fabric with real boxes and both checkers and
-runs nine cocotb tests against Python port models (``python3
+``dv/unit/fabric_smoke`` builds the 64-port fabric with real boxes and both checkers and
+runs thirteen cocotb tests against Python port models (``python3
 dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). ``make test``
-runs it beside the top-level tests.
+runs it beside the top-level tests. The build is flat. A hierarchical build with
+``uk_box`` as a Verilator hierarchy block compiles the seven box blocks but then still
+inlines every box into the parent (Verilator 5.052 does not reuse blocks of a
+parameterized module), so it only adds work.
 
-- Zero-load head latency for every pair, with stage m bypassed and enabled.
+- Zero-load head latency over a set of pairs that crosses every box straight and
+  exchanged, with stage m bypassed and enabled.
 - Enabling stage-m boxes and returning a stage-0 box under random traffic, with nothing
   lost, duplicated, aborted or misrouted.
-- Disabling a stage-m box and bypassing a stage-0 box under traffic, then clean delivery.
+- Cutting a faulty stage-m box and bypassing a stage-0 box under traffic, then clean
+  delivery.
 - Bypassing a stage-0 box while the ports behind it have stopped reading, so their FIFOs
   are full of flits that came through it.
 - Drain of a busy and an idle region, and multicast presence of a subcube multicast.
@@ -210,10 +277,20 @@ runs it beside the top-level tests.
   reported once.
 - A stage-m box switched in, and a stage-0 box returned, at ten phases of a 16-beat worm,
   with back-pressure and with a gappy sender: every packet whole, once and in order.
-- A stage-m box dropped as dead at seven phases, with a monitor that each new sender
-  leaves resync only after its receiver has been empty for two cycles.
+- A faulty stage-m box cut at seven phases, with a monitor that each new sender leaves
+  resync only after its receiver has been empty for two cycles.
 - A watchdog aborted tail swept over twelve delays around the switch: in the switch
   cycle both paths are cut, so it never reaches the new receiver.
+- Healthy stage-m boxes leaving the path under random traffic and at ten phases of a
+  16-beat worm with nothing lost or aborted, and a fault declared during the drain, which
+  cuts the box.
+- Previous-generation presence in two partitions under traffic and across a bump, against
+  a per-cycle model of which heads are in flight, in both directions (never missed, never
+  high without cause beyond the stated lag).
+- A flit forced onto a link into a full FIFO, reported once as a link overflow event and
+  in the box status.
+- A stage-2 link marked dead under traffic (only packets routed over it are lost) and
+  returned (its sender starts full and carries traffic again).
 
 An assertion failure stops the simulator, so the tests after it in the same run are
 reported as failed without running.

@@ -1,10 +1,13 @@
-"""Builds an 8-port uk_fabric with its boxes and bound checkers in Verilator and runs the smoke tests."""
+"""Builds a 64-port uk_fabric with its boxes and bound checkers in Verilator and runs the smoke tests."""
 
 import sys
 from pathlib import Path
 from xml.etree import ElementTree
 
+from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import get_runner
+
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 ROOT = Path(__file__).resolve().parents[3]
 SOURCES = [
@@ -33,10 +36,13 @@ def main():
     runner.build(
         sources=[ROOT / source for source in SOURCES],
         hdl_toplevel="uk_fabric",
-        parameters={"NumPorts": 8},
+        parameters={"NumPorts": 64},
         build_dir=build_dir,
+        # The generated model is over a thousand files at 64 ports and the tests spend
+        # their time in Python, so the C++ is compiled at -O1, which follows and
+        # overrides the default -Os.
         build_args=["-j", "2", "--assert", "-Wno-fatal", "--x-assign", "unique",
-                    "--x-initial", "unique"],
+                    "--x-initial", "unique", "-CFLAGS", "-O1"],
         always=True,
     )
     results = build_dir / "results.xml"
