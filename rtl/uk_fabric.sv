@@ -73,8 +73,8 @@ module uk_fabric
   // Levels 0 and 1 feed each other through the stage-0 demultiplexer, which Verilator
   // reports as a loop over the whole array although no bit depends on itself.
   /* verilator lint_off UNOPTFLAT */
-  uk_flit_t link_flit[LogPorts+1][NumPorts]  /* verilator public_flat_rw */  /* verilator forceable */;
-  uk_link_rsp_t link_rsp[LogPorts+1][NumPorts]  /* verilator public_flat_rw */  /* verilator forceable */;
+  uk_flit_t link_flit[LogPorts+1][NumPorts];
+  uk_link_rsp_t link_rsp[LogPorts+1][NumPorts];
   /* verilator lint_on UNOPTFLAT */
 
   // BOX PORTS BY STAGE AND LABEL
