@@ -10,6 +10,10 @@ from cocotb_tools.runner import get_runner
 cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 ROOT = Path(__file__).resolve().parents[3]
+
+# The flat 64-port fabric build did not finish its C++ within 20 minutes, so this bench
+# still runs at 8 ports until the build is cut down (a listed known issue).
+FABRIC_PORTS = 8
 SOURCES = [
     "rtl/uk_pkg.sv",
     "rtl/uk_fifo.sv",
@@ -34,9 +38,10 @@ def main():
         return 1
     runner = get_runner("verilator")
     runner.build(
-        sources=[ROOT / source for source in SOURCES],
+        sources=[cocotb_runner.VerilatorControlFile(Path(__file__).with_name("uk_fabric_smoke.vlt"))]
+        + [ROOT / source for source in SOURCES],
         hdl_toplevel="uk_fabric",
-        parameters={"NumPorts": 64},
+        parameters={"NumPorts": FABRIC_PORTS},
         build_dir=build_dir,
         # The generated model is over a thousand files at 64 ports and the tests spend
         # their time in Python, so the C++ is compiled at -O1, which follows and
@@ -55,6 +60,7 @@ def main():
         results_xml=str(results),
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        extra_env={"UK_FABRIC_PORTS": str(FABRIC_PORTS)},
     )
     if not results.is_file():
         print("0 passed, 1 failed")

@@ -1,4 +1,4 @@
-"""Smoke tests for a 64-port uk_fabric: delivery, latency, link switching, drain,
+"""Smoke tests for uk_fabric: delivery, latency, link switching, drain,
 multicast and previous-generation presence, link events.
 
 Expected values come from the link rules and the routing rules of the specification: a
@@ -6,6 +6,7 @@ head takes two cycles per box, a packet reaches the ports its tag names, and a d
 region holds no flit that the testbench has sent and not yet taken out of a port FIFO.
 """
 
+import os
 import random
 from collections import deque
 
@@ -14,8 +15,8 @@ from cocotb.clock import Clock
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-NUM_PORTS = 64
-LOG_PORTS = 6
+NUM_PORTS = int(os.environ.get("UK_FABRIC_PORTS", "64"))
+LOG_PORTS = NUM_PORTS.bit_length() - 1
 NUM_BOXES = NUM_PORTS // 2
 FLIT_BITS = 39
 RSP_BITS = 6
