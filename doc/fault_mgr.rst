@@ -208,8 +208,9 @@ Fault-manager updates and partition commands meet only where they overlap.
   ``fault_part_abort_o`` is high. The partition controller aborts the command with
   nothing switched. The fault manager never waits for a drain.
 - In the cycle of ``part_fault_switch_i`` every port of the region
-  (``part_fault_region_base_i``, ``part_fault_region_mask_i``) takes generation 0, at the
-  same edge as the new masks, so every port of a new partition agrees. The region is
+  (``part_fault_region_base_i``, ``part_fault_region_mask_i``) takes generation 0 at the
+  edge after the new masks, while the region is still held, so every port of a new
+  partition agrees. The region is
   drained at that moment, so no copy of an older generation is left.
 - The mask change then starts an update that computes the region's enables and bypasses
   from the labels that now lie in each new partition. A new partition whose enables or

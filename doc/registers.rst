@@ -336,12 +336,14 @@ Fault configuration
 ===================
 
 ``FAULT_COMMIT`` copies the software labels, both box fault masks and the force bit into
-the fault manager, which publishes labels, stage-m enables, stage-0 bypasses, dead links
-and generations to every port in the same cycle. Counting rising clock edges from the one
-that completes the ``FAULT_COMMIT`` write, the published state changes on the 4th edge
-and ``CRITERION_FAIL`` on the 6th. A change of the active partition masks republishes the
-same way, so enables and generations follow a change of ``PART_MASK_ACTIVE`` on the 3rd
-edge after it. The control unit test ``test_publication_latency`` measures these
+the fault manager, which publishes in two steps (``doc/fault_mgr.rst``). Dead links and
+newly needed stage-m enables go out first. Labels, the other enables, stage-0 bypasses
+and generations follow together once the fabric reports every box switched. Counting
+rising clock edges from the one that completes the ``FAULT_COMMIT`` write, with no box to
+switch, the first step appears after the 6th edge, the labels after the 13th and
+``CRITERION_FAIL`` after the 15th. A partition command switches ``PART_MASK_ACTIVE`` after
+the 7th edge from its write on an idle region, and the region's generations restart at 0
+one edge later. The control unit test ``test_publication_latency`` measures these
 numbers (``make test``).
 
 - A label is held only when its valid bit is set and its stage lies between 1 and m.

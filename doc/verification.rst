@@ -80,9 +80,13 @@ fault-injection switch. While a test injects a worm, it clears the fabric checke
 Running
 =======
 
-``dv/run_tests.py`` builds with ``--assert``, random initial values and ``-O1``, with two
-compile jobs on a developer machine and every core under CI. It prints one line per test
-and closes with ``N passed, N failed``. Tests named in ``dv/known_issues.txt`` still run
+``dv/run_tests.py`` builds with ``--assert``, random initial values and ``-O1`` on every
+core (``UK_BUILD_JOBS`` limits it on a shared machine), then runs the test modules side by
+side on that one build, one simulator process per module (``UK_TEST_JOBS``), each with its
+log in ``build/top/<module>/sim.log``. The unit testbenches build and run beside the
+top-level build. Where ccache is installed, the Makefile passes Verilator's C++ through
+it, which mostly helps the mutant copies. It prints one line per test and closes with
+``N passed, N failed``. Tests named in ``dv/known_issues.txt`` still run
 and their results are printed, but their failures are counted on a line of their own and
 not in the closing line, so they do not fail CI. A known issue that passes is reported
 so that it can leave the list. With ``--only``, every failure of the chosen tests counts,

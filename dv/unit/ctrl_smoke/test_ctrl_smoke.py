@@ -17,6 +17,14 @@ NUM_PORTS = int(os.environ.get("UK_NUM_PORTS", "64"))
 LOG_PORTS = NUM_PORTS.bit_length() - 1
 NUM_BOXES = NUM_PORTS // 2
 NUM_LABELS = 8
+
+# Published-state latencies in rising edges from the one that completes the write: labels
+# (step two of a fault update) after the 13th, CRITERION_FAIL after the 15th, partition
+# masks after the 7th and the region's generations one edge later.
+LABELS_EDGE = 13
+CRITERION_EDGE = 15
+MASKS_EDGE = 7
+PUBLISH_CYCLES = CRITERION_EDGE + 1
 PORT_BITS = NUM_PORTS - 1
 TOKEN_QUIET_CYCLES = 8  # number stated for the token in the register note
 CYCLE_LIMIT = 200_000
@@ -275,8 +283,11 @@ class FaultModel:
         changed_boxes = {box for box in range(NUM_BOXES)
                          if ((enable ^ self.enable) >> box) & 1 or ((bypass ^ self.bypass) >> box) & 1}
         for port in range(NUM_PORTS):
+            # A port of a new partition restarts at 0, and at 1 when the update that the
+            # map change starts moves that partition's enables or bypasses.
             if masks[port] != self.masks[port]:
-                self.gen[port] = 0
+                self.gen[port] = int(any(same_partition(port, 2 * box, masks[port])
+                                         for box in changed_boxes))
                 continue
             touched = any(same_partition(port, link, masks[port]) for link in changed_links)
             touched |= any(same_partition(port, 2 * box, masks[port]) for box in changed_boxes)
@@ -588,7 +599,7 @@ async def test_labels_enables_generations(dut):
             status = await partition_command(bench, new_masks, 0, 0x3F)
             assert status & 0x6 == 0x2, f"full-range command status {status:#x}"
             masks = new_masks
-            await bench.cycles(8)
+            await bench.cycles(PUBLISH_CYCLES)
             # The fault manager republishes when the map changes
             _, cube0_lost = model.publish(list(model.labels), stagem_fault, stage0_fault, force,
                                           masks)
@@ -616,7 +627,7 @@ async def test_labels_enables_generations(dut):
         await bench.write(STAGEM_FORCE, int(force))
         await bench.write(IRQ_STATUS, IRQ_ALL)
         await bench.write(FAULT_COMMIT, 1)
-        await bench.cycles(8)
+        await bench.cycles(PUBLISH_CYCLES)
         label_event, cube0_lost = model.publish(words, stagem_fault, stage0_fault, force, masks)
         await check_published(bench, model, cube0_lost)
         assert await bench.read(STAGEM_ENABLE) == model.enable
@@ -657,7 +668,7 @@ async def test_criterion_reference_cases(dut):
         for index in range(NUM_LABELS):
             await bench.write(SW_LABEL + 4 * index, words[index] if index < len(words) else 0)
         await bench.write(FAULT_COMMIT, 1)
-        await bench.cycles(8)
+        await bench.cycles(PUBLISH_CYCLES)
         assert (await bench.read(CRITERION_FAIL)) & 1 == expected, f"case {words}"
         assert criterion_model(words + [0] * (NUM_LABELS - len(words))) & 1 == expected
 
@@ -826,12 +837,12 @@ async def test_publication_latency(dut):
     await bench.write(SW_LABEL + 4, label_word(1, 0, 1, 0))
     labels = get(dut.fault_all_labels_o)
     await bench.write(FAULT_COMMIT, 1)
-    assert await edges_until(dut.fault_all_labels_o, labels) == 4
+    assert await edges_until(dut.fault_all_labels_o, labels) == LABELS_EDGE
     await bench.cycles(4)
     criterion = get(dut.u_fault_mgr.fault_csr_criterion_fail_o)
     await bench.write(SW_LABEL, label_word(1, 0, 2, 0))
     await bench.write(FAULT_COMMIT, 1)
-    assert await edges_until(dut.u_fault_mgr.fault_csr_criterion_fail_o, criterion) == 6
+    assert await edges_until(dut.u_fault_mgr.fault_csr_criterion_fail_o, criterion) == CRITERION_EDGE
 
     await RisingEdge(dut.clk_i)
     masks = get(dut.part_all_free_mask_o)
@@ -841,8 +852,8 @@ async def test_publication_latency(dut):
         await bench.write(PART_MASK + 4 * port, 0x3D)
     await bench.write(PART_CMD, (1 << 31) | (0x3F << 8))
     start = bench.cycle
-    assert await edges_until(dut.part_all_free_mask_o, masks) == 3
-    assert bench.cycle - start + await edges_until(dut.fault_all_gen_o, gens) == 6
+    assert await edges_until(dut.part_all_free_mask_o, masks) == MASKS_EDGE
+    assert bench.cycle - start + await edges_until(dut.fault_all_gen_o, gens) == MASKS_EDGE + 1
     await RisingEdge(dut.clk_i)
     for _ in range(3):
         status = await bench.read(PART_STATUS)
@@ -911,7 +922,7 @@ async def test_generation_cases(dut):
     assert status & 0x6 == 0x2
     await bench.write(STAGEM_FORCE, 1)
     await bench.write(FAULT_COMMIT, 1)
-    await bench.cycles(8)
+    await bench.cycles(PUBLISH_CYCLES)
 
     def gens():
         value = get(dut.fault_all_gen_o)
@@ -921,7 +932,7 @@ async def test_generation_cases(dut):
         before = gens()
         await bench.write(SW_LABEL + 12, word)
         await bench.write(FAULT_COMMIT, 1)
-        await bench.cycles(8)
+        await bench.cycles(PUBLISH_CYCLES)
         after = gens()
         low = {(after[port] - before[port]) % 4 for port in range(half)}
         high = {(after[port] - before[port]) % 4 for port in range(half, NUM_PORTS)}
@@ -1105,7 +1116,7 @@ async def test_watchdog_fault_rule(dut):
     await bench.access(FAULT_COMMIT, True, 1)
     _, error = await bench.access(CFG_COMMIT, True, 1)
     assert error, "watchdog turned off while the bypass was still published"
-    await bench.cycles(8)
+    await bench.cycles(PUBLISH_CYCLES)
     assert await published_clear()
     assert await commit(CFG_COMMIT)
     assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == 0
