@@ -167,6 +167,50 @@ Tests
        printed beside it. The zero-load latency is measured on every fourth pair, and the
        smallest figure stands for the pairs not measured.
 
+Fault, recovery and partition tests
+-----------------------------------
+
+The modules below were added with the fault-tolerance and partition work. Each test
+checks delivery against the model (exactly once and in order per pair, or a status
+report where the model allows one) and the specific outcome named here. Faults are
+forced on the links by ``dv/tests/top/faults.py``, partition helpers and the link
+monitor are in ``dv/tests/top/partitions.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - what it covers
+   * - ``test_faults``
+     - The corner cases of the requirements: a stage-0 box fault labelled by the block
+       with stage m taking over bit 0, a fault that cuts a packet in flight, a multicast
+       branch behind a fault, an acknowledgment path across the fault, two labels that
+       fail the criterion under traffic. Isolated upsets on data, framing and credit
+       wires that make no label and keep the link at full rate, and a slow consumer that
+       fires no watchdog.
+   * - ``test_recovery``
+     - A stuck data bit on one link and on a whole stage-3 box under 60% uniform offered
+       load. Every affected flow must resume (every packet outstanding at the fault and
+       the next one delivered in order) within 1,500 cycles. The accepted load is printed
+       beside it. A reset in mid-recovery.
+   * - ``test_review``
+     - CR-1 to CR-4 and CR-6, DR-1, DR-2, DR-4, DR-5, DR-6, DR-7, DR-9, DR-12 and DR-13.
+   * - ``test_protocol``
+     - The protocol cases PC-1 to PC-8 of ``dv/tests/cases/protocol_cases.rst``.
+   * - ``test_partitions``
+     - Split and merge under traffic with a link monitor that checks every head on all
+       448 links against the partition map, region rules, timeout (code 2), abort by a
+       label (code 3) and the DR-5 merge.
+   * - ``test_isolation``
+     - One partition's fixed traffic run twice, once with the others idle and once with
+       them saturated, reconfigured, dropped by firewalls and faulted. Its egress and
+       ingress cycle stamps must be identical.
+   * - ``test_registers``, ``test_reset``
+     - Reset values and access rules of every register, strobes, shadow and active
+       copies, interrupt collisions, and reset in mid-traffic, mid-command and
+       mid-recovery with an APB access and an AXI beat in the first cycle after it.
+
 Measurements
 ============
 
@@ -218,15 +262,15 @@ reset, and partitions of every size from 2 to 32 at once.
 Not covered yet
 ===============
 
-* Faults found by the hardware itself: parity errors, misroutes, lost credits and the
-  watchdog, automatic labels and recovery under load within 1,500 cycles.
-* Retransmission: timer expiry, the retry limit (code 4), dropped pairs (code 5),
-  memory errors (code 6) and the resynchronize flag.
-* Partition reconfiguration under traffic, its timeout and its abort by a label.
-* Cycle-identical delivery in one partition whatever traffic the others carry.
-* A multicast with a member behind a fault, and an acknowledgment path that crosses
-  the fault.
-* A ninth label and ``FAULT_STATUS``.
+* A ninth label and ``FAULT_STATUS`` bit 1 at the top level (unit test only,
+  ``fault_smoke.ninth_label``).
+* Memory errors (code 6) at the top level (unit tests only).
+* A misrouted head forced on a link, and a dead box found by the watchdog in the
+  recovery test.
+* The multicast token across a merge, ``STATUS_COUNT`` saturation and two stages
+  reporting firewall events in one cycle.
+* Credit conservation while a test forces links: the fabric checker's check is held off
+  for those tests.
 
 Mutants
 =======

@@ -49,17 +49,31 @@ def build_register_map(num_ports=NUM_PORTS):
         Register("STAGE0_ACTIVE", 0x05C, "RO", boxes, boxes),
         Register("CRITERION_FAIL", 0x060, "RO", (1 << 28) - 1, 0),
         Register("FAULT_STATUS", 0x064, "RO", 0x3, 0),
-        Register("IRQ_STATUS", 0x070, "RW1C", 0x3F, 0),
-        Register("IRQ_ENABLE", 0x074, "RW", 0x3F, 0),
+        Register("OVERFLOW_EVENT", 0x06C, "RC", 0x8007_1F1F, 0),
+        Register("IRQ_STATUS", 0x070, "RW1C", 0xFF, 0),
+        Register("IRQ_ENABLE", 0x074, "RW", 0xFF, 0),
         Register("FIREWALL_EVENT", 0x078, "RC", 0x8007_1F1F, 0),
     ]
     for index in range(NUM_LABELS):
         table.append(Register(f"SW_LABEL{index}", 0x080 + 4 * index, "RW", 0xC000_073F, 0))
         table.append(Register(f"LABEL{index}", 0x0A0 + 4 * index, "RO", 0xC000_073F, 0))
+    low_ports = (1 << min(num_ports, 32)) - 1
+    high_ports = (1 << max(num_ports - 32, 0)) - 1
+    table += [
+        Register("LINK_EVENT_PORTS_LO", 0x0D0, "RO", low_ports, 0),
+        Register("LINK_EVENT_PORTS_HI", 0x0D4, "RO", high_ports, 0),
+        Register("WATCHDOG_LIMIT_ACTIVE", 0x0E0, "RO", 0xFFFF, 512),
+        Register("RETRANS_TIMEOUT_ACTIVE", 0x0E4, "RO", 0xFFFF, 1024),
+        Register("RETRY_LIMIT_ACTIVE", 0x0E8, "RO", 0xF, 0),
+        Register("FAULT_THRESHOLD_ACTIVE", 0x0EC, "RO", 0xFF, 4),
+        Register("LEAK_PERIOD_ACTIVE", 0x0F0, "RO", 0xFFFF, 4096),
+    ]
     for port in range(num_ports):
         table.append(Register(f"PART_MASK{port}", 0x100 + 4 * port, "RW", 0x3F, 0x3F))
         table.append(Register(f"PART_MASK_ACTIVE{port}", 0x200 + 4 * port, "RO", 0x3F, 0x3F))
-        table.append(Register(f"STATUS_COUNT{port}", 0x300 + 4 * port, "RC", 0xFFFF, 0))
+        table.append(Register(f"STATUS_COUNT{port}", 0x300 + 4 * port, "RC", 0xFFFF_FFFF, 0))
+    for port in range(num_ports):
+        table.append(Register(f"LINK_EVENT{port}", 0x500 + 4 * port, "RW1C", 0x0F0F, 0))
     return table
 
 

@@ -27,8 +27,14 @@ targets IHP SG13G2.
   acknowledgments), odd parity on data and framing, misroute checks, credit watchdog.
 - End-to-end CRC-32, go-back-N retransmission from a SECDED-protected two-port SRAM per
   tile, cumulative acknowledgments with their own CRC-6, generations across path changes.
-- Partitions set by free-bit masks, with a firewall in every forced box, and a
-  per-partition multicast token.
+- Fault labels made by the block itself from per-link parity, misroute, watchdog and
+  overflow counts with a threshold and leak, or written by software, with box-fault
+  inference, a two-step publication that switches stage-m boxes in before the labels
+  steer traffic onto them, and generation bumps that wait until no head of the previous
+  generation is held.
+- Partitions set by free-bit masks, with a firewall in every forced box, a per-partition
+  multicast token, and partition commands under traffic (hold, drain, switch, release,
+  timeout and abort by a label in the region).
 - APB4 registers with shadowed configuration and an interrupt. The C header is
   `sw/uk_min_regs.h`.
 
@@ -43,7 +49,8 @@ targets IHP SG13G2.
 | `dv/unit/` | unit testbenches of `uk_box` and `uk_ni_tx`, and the units' own tests |
 | `dv/protocol/` | the Murphi models of the end-to-end protocol |
 | `dv/mutants/` | the mutant table and the scripts that draw and run it |
-| `doc/` | specification (`interface.rst`, `registers.rst`), architecture, unit notes, protocol, verification and design review |
+| `doc/` | specification (`interface.rst`, `registers.rst`), architecture, unit notes, protocol, verification, synthesis and design review |
+| `syn/` | OpenROAD flow configuration, SDC and scripts for `make synth` |
 | `sw/` | the C register header |
 
 ## Use
@@ -59,6 +66,7 @@ then runs `make lint`, `make elab` and `make test` and closes with `N passed, N 
 | `make test-units` | the unit testbenches alone |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make mutants` | applies every mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
+| `make synth` | OpenROAD flow on IHP SG13G2, unit by unit (outside CI, about an hour) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, rumur for `make model`,
 and Python with the packages in `dv/requirements.txt` (cocotb 2.1, cocotbext-axi,
@@ -66,22 +74,25 @@ cocotbext-apb).
 
 ## Measured results
 
-All figures from `make test` (64 ports, Verilator, `test_perf`), against the
-requirements' targets.
+Figures from `make test` at 64 ports in Verilator, against the requirements' targets.
 
 | figure | target | measured |
 |---|---|---|
-| zero-load latency, ingress valid to egress valid, stage m bypassed | at most 18 cycles | 17 cycles (8 pairs) |
-| zero-load latency, stage m enabled | at most 20 cycles | 19 cycles (8 pairs) |
-| j to j+1 mod 64, 16-beat packets, data-packet flits per egress link per cycle | at least 0.90 | 0.947 worst link (payload only 0.842) |
-| worst packet over its zero-load latency in that run | at most 4 cycles | 3 cycles |
-| cycle-identical delivery in one partition | identical | not measured yet at the top level |
-| recovery after a link or box fault under 60% load | 1,500 cycles | not measured yet |
+| zero-load latency, ingress valid to egress valid, stage m bypassed (`test_perf`) | at most 18 cycles | @LAT_B@ |
+| zero-load latency, stage m enabled (`test_perf`) | at most 20 cycles | @LAT_E@ |
+| j to j+1 mod 64, 16-beat packets, data-packet flits per egress link per cycle (`test_perf`) | at least 0.90 | @THRU@ |
+| worst packet over its zero-load latency in that run (`test_perf`) | at most 4 cycles | @EXCESS@ |
+| cycle-identical delivery in one partition (`test_isolation`) | identical | @ISO@ |
+| recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | @REC_LINK@ |
+| recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | @REC_BOX@ |
 
-The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 3 cycles
-from head to first egress beat (`ni_rx_smoke.zero_load_latency`). 29 of the 30 mutants
-are killed and one is waived as equivalent (`make mutants`, table in
-`doc/verification.rst`).
+The receiver's egress now leaves from flops, which added one cycle to both latencies.
+The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
+head to first egress beat (`ni_rx_smoke.zero_load_latency`). Mutant results are in
+`doc/verification.rst` (`make mutants`). Synthesis figures per unit are in
+`doc/synthesis.rst` (`make synth`).
+
+CI time (`.ci/run` from a clean clone, `@CI_CORES@`): @CI_TIME@.
 
 ## Known issues
 
@@ -89,49 +100,57 @@ Each line is a failing test, a missed target or a feature not yet built, with it
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 
 Not built yet:
-- Automatic fault labels: the fault manager does not yet count parity, misroute and
-  watchdog events per link, apply the threshold and leak, infer box faults, raise the
-  ninth-label overflow, or abort a waiting partition command. Labels come from software.
-- Partition reconfiguration under traffic: a `PART_CMD` is applied at once, so software
-  must keep the region idle. Hold, drain wait, timeout and abort are not built, and
-  `part_tx_hold` is tied low.
-- Recovery after a fault under load, cycle-identical isolation between partitions at the
-  top level, and the dropped-credit, lost-flit and misroute injections are not tested at
-  the top level yet. The box, fabric and transmitter parts of that work have unit tests.
-- Formal proofs (SymbiYosys), coverage measurement, `make synth` and `make pnr` are not
-  set up.
+- Formal proofs (SymbiYosys), coverage measurement and `make pnr` are not set up.
+- The fault manager's port-link fault output (injection or ejection link over the error
+  threshold) has no register field, and the ejection link's own watchdog and the
+  injection link's receiver events do not reach `LINK_EVENT`.
+- The mutant table has 28 rows: two rows left it because their lines are gone, and the
+  fault manager and partition controller have no rows yet.
 
 Missed targets:
-- CI aims at ten minutes. The 64-port Verilator build alone took 19 minutes on 8 cores
-  (about 9 minutes to verilate, the rest compiling some 600 MB of C++), the top-level
-  tests about 4 minutes and the mutants about 20, so a CI run takes close to an hour. Most of the generated code is the fabric's 224 boxes and
-  their link wiring, which Verilator flattens per instance.
+- CI aims at ten minutes on 8 cores and at most 60 on 2. @CI_MISS@ Hierarchical
+  verilation was tried: Verilator 5.052 built each box, transmitter and receiver once,
+  but still inlined them into the parent, so nothing was saved. With `no_inline` on the
+  three modules the C++ stays at about 610 MB, of which the transmitter class alone is
+  236 MB, the boxes 125 MB and the top 218 MB (mostly the forceable link arrays that the
+  fault tests force).
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
-  read the design; that run passed once, without flattening.
+  read the design.
+- `make synth` runs unit by unit; the whole block as one netlist was estimated at over
+  ten hours. `uk_csr` misses setup by 1.16 ns at the slow corner (chained saturating
+  adders in the firewall event count), and paths between units other than the fabric and
+  its boxes are untimed.
+- The fabric unit bench (`fabric_smoke`) still runs at 8 ports, because its flat 64-port
+  build did not finish compiling within 20 minutes.
 
-Weaknesses found by the designers, the protocol models and review:
-- A packet whose only clean path is the secondary path is refused with code 2 while the
-  fabric has not yet switched that source's stage-m box into the path. It should wait
-  for the switch.
-- A member given up in a multicast keeps its old mirror value. The protocol model shows
-  that its next copy must go in the unicast space with the resync flag (PM-3); the
-  transmitter does not do this yet.
-- When the last label of a partition is cleared its stage-m enables fall, and the fabric
-  treats a falling enable as a dead box and cuts the worms crossing it. Nothing is lost
-  (the sources resend), but a healthy box should be switched out at a worm boundary.
-- The generation check holds only while no copy outlives three generation bumps of its
-  partition (PM-6). Nothing in the block enforces this.
-- The receiver drops a flit that arrives at a full FIFO without an event, and the
-  transmitter's injection-link watchdog has no event output, because `uk_link_event_t`
-  has no field for them.
-- With the watchdog off, a stage-m enable can wait for ever for a worm whose tail was
-  lost on an injection link.
-- A box's forced bit is assumed to change only while the box is drained.
+Weaknesses found by the designers, the verifiers and review:
+- A partition command with timeout 0 waits for ever behind a stopped tile or a consumer
+  that holds `tready` low. Only a reset ends it, because `PART_CMD` is refused while busy.
+- The transmitter reports idle to the partition controller with a watchdog aborted tail
+  pending or injection credits not home (found by reading); such a tail can enter the
+  fabric after the switch.
+- After a partition switch a new partition runs with the enables of its old parts until
+  its update is published, so a pair that needs a newly enabled box is refused for a few
+  tens of cycles.
+- A purged (ninth) link has no label, so pairs across it lose packets until software
+  acts. Box faults are inferred from two links only at stage 0 and at stage m.
+- The generation bump's wait for stale heads holds back the whole second step of an
+  update, so another partition's change in the same update waits too; its effect on
+  recovery time was not measured.
+- Labels that the fault manager makes from error counts are not refused while the
+  watchdog limit is zero; only software commits are.
+- A unicast that waits for its stage-m box blocks the tile's later packets to other
+  destinations, a waiting resend blocks the buffer worms behind it, and a multicast tree
+  waits while any member's box switches in. A held acknowledgment can be overtaken by a
+  younger one.
+- After a healthy stage-m box leaves, a head still sent on the exchange path is dropped
+  as a misroute at stage m-1 and counted against a healthy link. An overflow on an
+  injection link reaches only the box overflow record, not the link counters.
+- No test catches the removal of the stale bit's last cycle of stretch in the fabric.
+- The zero-load latencies sit exactly on their targets (18 and 20 cycles), with no margin.
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
-- The receiver's `tvalid`, `tlast` and `tuser` come through a short cone (FIFO read and
-  CRC compare) rather than straight from flops.
-- The transmitter is about 23,000 generic cells, mostly the 64 multicast mirrors and the
-  128-bit occupancy vectors, times 64 ports. It has not been through `make synth`.
+- Synthesis is before placement with ideal wires on a die of about 50 mm², and the
+  fault manager's published state and the watchdog limit fan out to every interface and
+  box unregistered (2.5 ns of slow-corner slack in `make synth`).
 - The protocol models are bounded (at most five packets per pair, one loss, two faults,
   two members with three multicast values).
-
