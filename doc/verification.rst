@@ -230,11 +230,11 @@ figures.
    * - zero-load latency, stage m bypassed
      - 18 cycles
      - 16 cycles
-     - 17 cycles on 8 pairs
+     - 18 cycles on 8 pairs
    * - zero-load latency, stage m enabled
      - 20 cycles
      - 18 cycles
-     - 19 cycles on 8 pairs
+     - 20 cycles on 8 pairs
    * - data-packet flits per egress link per cycle, j to j+1
      - 0.90
      - 0.947
@@ -243,6 +243,22 @@ figures.
      - 4 cycles
      -
      - 3 cycles
+   * - egress beats of one partition that move when the others are loaded
+       (``test_isolation``)
+     - 0
+     -
+     - 0 of 1,667
+   * - recovery after a link fault, 60% offered load (``test_recovery``)
+     - 1,500 cycles
+     -
+     - 408 cycles (5 flows)
+   * - recovery after a stage-3 box fault, 60% offered load (``test_recovery``)
+     - 1,500 cycles
+     -
+     - 563 cycles (11 flows)
+
+The registered egress of the receiver added one cycle to both latencies, which now sit on
+their targets.
 
 Cover points
 ============
@@ -275,7 +291,7 @@ Not covered yet
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs. They are one-line faults on
+``dv/mutants/mutants.tsv`` lists 28 deliberate test bugs. They are one-line faults on
 lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, each fault taken
 from a fixed list of operators, about half on control lines. The table was committed
 before any run. ``make mutants`` (``dv/mutants/run.py``) applies each to a copy of the
@@ -289,8 +305,12 @@ killed by ``test_ni_tx.resend_order_reused_slots`` and ``retry_drop_resync_oldes
 M21, M23 and M25 (the fabric's switch sequence) by the three switching tests added to
 ``fabric_smoke``. M14 changes the reset value of a flop that is loaded every cycle and
 read only with a valid flag that resets to 0. It is waived as equivalent by reading; it
-was not proved with eqy. The results below come from runs of each unit's rows on the RTL
-of this landing.
+was not proved with eqy. The table first held 30 rows. M10 (a transmitter copy-selection
+line) and M17 (the receiver's combinational ``tuser`` line, now a flop) left it because
+their lines are gone. Rows whose lines only moved keep their text and test, and
+``run.py`` finds a moved line by its text when it is unique. The fault manager and the
+partition controller have no rows yet. The results below come from one ``make mutants``
+run inside ``.ci/run`` on the RTL of this landing.
 
 .. list-table:: Deliberate test bugs and their results (``make mutants``)
    :header-rows: 1
@@ -308,12 +328,12 @@ of this landing.
      - killed
    * - M02
      - box
-     - ``rtl/uk_box_in.sv:283``: ``parity_error_q <= arrive && (frame_bad || (data_bad && accepted));`` to ``parity_error_q <= arrive || (frame_bad || (data_bad && accepted));``
+     - ``rtl/uk_box_in.sv:340``: ``parity_error_q <= arrive && (frame_bad || (data_bad && accepted));`` to ``parity_error_q <= arrive || (frame_bad || (data_bad && accepted));``
      - ``unit:box``
      - killed
    * - M03
      - box
-     - ``rtl/uk_box.sv:142``: ``(owner_q[out_side][vc] == 1'(in_side));`` to ``(owner_q[out_side][vc] != 1'(in_side));``
+     - ``rtl/uk_box.sv:146``: ``(owner_q[out_side][vc] == 1'(in_side));`` to ``(owner_q[out_side][vc] != 1'(in_side));``
      - ``unit:box``
      - killed
    * - M04
@@ -323,132 +343,122 @@ of this landing.
      - killed
    * - M05
      - box
-     - ``rtl/uk_box_in.sv:260``: ``mcast_count_q <= mcast_push ? mcast_count_q + 1'b1 : mcast_count_q - 1'b1;`` to ``mcast_count_q <= mcast_push ? mcast_count_q - 1'b1 : mcast_count_q - 1'b1;``
+     - ``rtl/uk_box_in.sv:317``: ``mcast_count_q <= mcast_push ? mcast_count_q + 1'b1 : mcast_count_q - 1'b1;`` to ``mcast_count_q <= mcast_push ? mcast_count_q - 1'b1 : mcast_count_q - 1'b1;``
      - ``unit:box``
      - killed
    * - M06
      - box
-     - ``rtl/uk_box_in.sv:278``: ``parity_error_q <= 1'b0;`` to ``parity_error_q <= 1'b1;``
+     - ``rtl/uk_box_in.sv:335``: ``parity_error_q <= 1'b0;`` to ``parity_error_q <= 1'b1;``
      - ``unit:box``
      - killed
    * - M07
      - box
-     - ``rtl/uk_box_in.sv:279``: ``misroute_q <= 1'b0;`` to ``misroute_q <= 1'b1;``
+     - ``rtl/uk_box_in.sv:336``: ``misroute_q <= 1'b0;`` to ``misroute_q <= 1'b1;``
      - ``unit:box``
      - killed
    * - M08
      - ni_tx
-     - ``rtl/uk_ni_tx.sv:439``: ``assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;`` to ``assign tx_part_idle_o = slots_all_free || !ack_busy && !ingress_busy && send_idle && mcast_idle;``
+     - ``rtl/uk_ni_tx.sv:494``: ``assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;`` to ``assign tx_part_idle_o = slots_all_free || !ack_busy && !ingress_busy && send_idle && mcast_idle;``
      - ``unit:ni_tx``
      - killed
    * - M09
      - ni_tx
-     - ``rtl/uk_ni_tx_slots.sv:133``: ``if (j != i && members[j] && older[j][i]) begin`` to ``if (j == i && members[j] && older[j][i]) begin``
-     - ``unit:ni_tx``
-     - killed
-   * - M10
-     - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:283``: ``(prep_copy_q ? (!resend_valid_i && mcast_copy_valid_i && (mcast_copy_dest_i == prep_dest_q))`` to ``(prep_copy_q ? (!resend_valid_i && mcast_copy_valid_i && (mcast_copy_dest_i != prep_dest_q))``
+     - ``rtl/uk_ni_tx_slots.sv:137``: ``if (j != i && members[j] && older[j][i]) begin`` to ``if (j == i && members[j] && older[j][i]) begin``
      - ``unit:ni_tx``
      - killed
    * - M11
      - ni_tx
-     - ``rtl/uk_ni_tx_path.sv:69``: ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) == '0);`` to ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) != '0);``
+     - ``rtl/uk_ni_tx_path.sv:72``: ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) == '0);`` to ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) != '0);``
      - ``unit:ni_tx``
      - killed
    * - M12
      - ni_tx
-     - ``rtl/uk_ni_tx_slots.sv:415``: ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] + 1'b1;`` to ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] - 1'b1;``
+     - ``rtl/uk_ni_tx_slots.sv:418``: ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] + 1'b1;`` to ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] - 1'b1;``
      - ``unit:ni_tx``
      - killed
    * - M13
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:401``: ``crc_head_load = 1'b1;`` to ``crc_head_load = 1'b0;``
+     - ``rtl/uk_ni_tx_send.sv:454``: ``crc_head_load = 1'b1;`` to ``crc_head_load = 1'b0;``
      - ``unit:ni_tx``
      - killed
    * - M14
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:264``: ``prep_copy_q <= 1'b0;`` to ``prep_copy_q <= 1'b1;``
+     - ``rtl/uk_ni_tx_send.sv:280``: ``prep_copy_q <= 1'b0;`` to ``prep_copy_q <= 1'b1;``
      - ``unit:ni_tx``
-     - survived, waived: equivalent by reading (see ``dv/mutants/waived.tsv``)
+     - survived, waived as equivalent (reason above)
    * - M15
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:208``: ``resend_header.retransmit = 1'b1;`` to ``resend_header.retransmit = 1'b0;``
+     - ``rtl/uk_ni_tx_send.sv:218``: ``resend_header.retransmit = 1'b1;`` to ``resend_header.retransmit = 1'b0;``
      - ``unit:ni_tx``
      - killed
    * - M16
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:211``: ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] &&`` to ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] ||``
-     - ``smoke:ni_rx``
-     - killed
-   * - M17
-     - ni_rx
-     - ``rtl/uk_ni_rx.sv:403``: ``packet_space_q == SPACE_MULTICAST, egress_valid && egress_last && packet_error`` to ``packet_space_q != SPACE_MULTICAST, egress_valid && egress_last && packet_error``
+     - ``rtl/uk_ni_rx.sv:212``: ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] &&`` to ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] ||``
      - ``smoke:ni_rx``
      - killed
    * - M18
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:336``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
+     - ``rtl/uk_ni_rx.sv:338``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
      - ``smoke:ni_rx``
      - killed
    * - M19
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:312``: ``data_pop = 1'b1;`` to ``data_pop = 1'b0;``
+     - ``rtl/uk_ni_rx.sv:314``: ``data_pop = 1'b1;`` to ``data_pop = 1'b0;``
      - ``smoke:ni_rx``
      - killed
    * - M20
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:278``: ``head_fire = 1'b1;`` to ``head_fire = 1'b0;``
+     - ``rtl/uk_ni_rx.sv:280``: ``head_fire = 1'b1;`` to ``head_fire = 1'b0;``
      - ``smoke:ni_rx``
      - killed
    * - M21
      - fabric
-     - ``rtl/uk_fabric.sv:242``: ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] &&`` to ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] ||``
+     - ``rtl/uk_fabric.sv:303``: ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] &&`` to ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] ||``
      - ``smoke:fabric``
      - killed
    * - M22
      - fabric
-     - ``rtl/uk_fabric.sv:497``: ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] && box_counted;`` to ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] || box_counted;``
+     - ``rtl/uk_fabric.sv:561``: ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] && box_counted;`` to ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] || box_counted;``
      - ``smoke:fabric``
      - killed
    * - M23
      - fabric
-     - ``rtl/uk_fabric_switch.sv:88``: ``assign quiet        = quiet_now && quiet_q;`` to ``assign quiet        = quiet_now || quiet_q;``
+     - ``rtl/uk_fabric_switch.sv:89``: ``assign quiet        = quiet_now && quiet_q;`` to ``assign quiet        = quiet_now || quiet_q;``
      - ``smoke:fabric``
      - killed
    * - M24
      - fabric
-     - ``rtl/uk_fabric_switch.sv:184``: ``connect_d = 1'b1;`` to ``connect_d = 1'b0;``
+     - ``rtl/uk_fabric_switch.sv:188``: ``connect_d = 1'b1;`` to ``connect_d = 1'b0;``
      - ``smoke:fabric``
      - killed
    * - M25
      - fabric
-     - ``rtl/uk_fabric_switch.sv:132``: ``connect_d = 1'b0;`` to ``connect_d = 1'b1;``
+     - ``rtl/uk_fabric_switch.sv:133``: ``connect_d = 1'b0;`` to ``connect_d = 1'b1;``
      - ``smoke:fabric``
      - killed
    * - M26
      - ctrl
-     - ``rtl/uk_csr.sv:275``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
+     - ``rtl/uk_csr.sv:311``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
      - ``smoke:ctrl``
      - killed
    * - M27
      - ctrl
-     - ``rtl/uk_csr.sv:200``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
+     - ``rtl/uk_csr.sv:226``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
      - ``smoke:ctrl``
      - killed
    * - M28
      - ctrl
-     - ``rtl/uk_csr.sv:261``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
+     - ``rtl/uk_csr.sv:292``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
      - ``smoke:ctrl``
      - killed
    * - M29
      - ctrl
-     - ``rtl/uk_csr.sv:268``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
+     - ``rtl/uk_csr.sv:300``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
      - ``smoke:ctrl``
      - killed
    * - M30
      - ctrl
-     - ``rtl/uk_csr.sv:255``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
+     - ``rtl/uk_csr.sv:286``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
      - ``smoke:ctrl``
      - killed
 

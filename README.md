@@ -78,13 +78,13 @@ Figures from `make test` at 64 ports in Verilator, against the requirements' tar
 
 | figure | target | measured |
 |---|---|---|
-| zero-load latency, ingress valid to egress valid, stage m bypassed (`test_perf`) | at most 18 cycles | @LAT_B@ |
-| zero-load latency, stage m enabled (`test_perf`) | at most 20 cycles | @LAT_E@ |
-| j to j+1 mod 64, 16-beat packets, data-packet flits per egress link per cycle (`test_perf`) | at least 0.90 | @THRU@ |
-| worst packet over its zero-load latency in that run (`test_perf`) | at most 4 cycles | @EXCESS@ |
-| cycle-identical delivery in one partition (`test_isolation`) | identical | @ISO@ |
-| recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | @REC_LINK@ |
-| recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | @REC_BOX@ |
+| zero-load latency, ingress valid to egress valid, stage m bypassed (`test_perf`) | at most 18 cycles | 18 cycles (8 pairs) |
+| zero-load latency, stage m enabled (`test_perf`) | at most 20 cycles | 20 cycles (8 pairs) |
+| j to j+1 mod 64, 16-beat packets, data-packet flits per egress link per cycle (`test_perf`) | at least 0.90 | 0.947 worst link (payload only 0.842) |
+| worst packet over its zero-load latency in that run (`test_perf`) | at most 4 cycles | 3 cycles |
+| cycle-identical delivery in one partition (`test_isolation`) | identical | identical: 0 of 1,667 egress beats of partition 0-15 moved while the others were saturated, reconfigured, firewalled and faulted |
+| recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | 408 cycles for 5 flows (offered 0.59, accepted 0.289 before and 0.273 after) |
+| recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 563 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.257 after) |
 
 The receiver's egress now leaves from flops, which added one cycle to both latencies.
 The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
@@ -92,7 +92,10 @@ head to first egress beat (`ni_rx_smoke.zero_load_latency`). Mutant results are 
 `doc/verification.rst` (`make mutants`). Synthesis figures per unit are in
 `doc/synthesis.rst` (`make synth`).
 
-CI time (`.ci/run` from a clean clone, `@CI_CORES@`): @CI_TIME@.
+CI time (`.ci/run` from a clean clone on 8 cores, otherwise idle): 1,995 s in all, of which the
+64-port build took 1,312 s (549 s to verilate, the rest compiling 762 MB of C++), the
+top-level modules 404 s side by side, the mutants about 250 s and lint, elaboration and
+the unit benches ran beside the build. Not yet measured on two cores.
 
 ## Known issues
 
@@ -108,7 +111,8 @@ Not built yet:
   fault manager and partition controller have no rows yet.
 
 Missed targets:
-- CI aims at ten minutes on 8 cores and at most 60 on 2. @CI_MISS@ Hierarchical
+- CI aims at ten minutes on 8 cores and at most 60 on 2. It took 33 minutes on 8 cores
+  (figures above), and on 2 cores the build alone would take about an hour. Hierarchical
   verilation was tried: Verilator 5.052 built each box, transmitter and receiver once,
   but still inlined them into the parent, so nothing was saved. With `no_inline` on the
   three modules the C++ stays at about 610 MB, of which the transmitter class alone is
