@@ -468,4 +468,5 @@ Protocol models
 The end-to-end protocol is model-checked in Murphi (``make model``, outside CI). What
 each model covers and leaves out, its size and its run time are in ``doc/protocol.rst``.
 The counterexamples the models found are written as directed top-level cases PC-1 to
-PC-8 in ``dv/tests/cases/protocol_cases.rst``. They are not yet implemented as tests.
+PC-8 in ``dv/tests/cases/protocol_cases.rst`` and run as ``test_protocol``. PC-2 (first
+variant) and PC-3 fail and are listed in ``dv/known_issues.txt``.
