@@ -252,7 +252,7 @@ Code review of the main path
      - The transmitter holds such packets, trees and acknowledgments until the box is
        active. Code 2 is given only when the labels cut the pair.
      - ``ni_tx_smoke.secondary_waits_for_box``, ``multicast_waits_for_box``,
-       ``random_box_switching``; top level ``test_review.test_cr1_stage0_fault_slow_consumer``
+       ``random_box_switching``; top level ``test_review.test_cr1_stage0_fault_with_slow_consumer``
    * - CR-2
      - A worm held behind a stopped consumer outlives three more generation bumps of its
        partition, so its two-bit generation is current again and the stale copy is
@@ -262,7 +262,7 @@ Code review of the main path
        per port. The fault manager defers a partition's next bump while any of its ports
        reports one, so at most two generations exist.
      - ``fault_smoke.stale_defers_bump``, ``no_wrap_while_stale``, ``ni_tx_smoke.previous_generation_bit``,
-       receiver and fabric unit tests; top level ``test_review.test_cr2_generation_wrap``
+       receiver and fabric unit tests; top level ``test_review.test_cr2_stale_copy_after_four_bumps``
    * - CR-3
      - Clearing a partition's last label drops its stage-m enables, and the fabric cut
        those healthy boxes as dead, aborting the worms crossing them.
@@ -271,7 +271,8 @@ Code review of the main path
        fabric switches a healthy box out at a worm boundary with the hold, drain and
        switch sequence.
      - ``fault_smoke.stagem_fault_output``, ``fabric_smoke`` switch-out test; top level
-       ``test_review.test_cr3_clear_labels``
+       ``test_review.test_cr3_clear_labels_under_traffic`` (fails: the
+       generation bump still resends, known issue)
    * - CR-4
      - A flit dropped at a full receiver FIFO and an expiry of the transmitter's
        injection-link watchdog made no event.
@@ -280,7 +281,9 @@ Code review of the main path
        event and the receiver its overflow event. Both are counted by the fault manager
        against the port's links and shown in the registers.
      - ``ni_tx_smoke.injection_watchdog_event``, ``ni_rx_smoke`` overflow test,
-       ``fault_smoke.port_links``; top level ``test_review.test_cr4_port_link_events``
+       ``fault_smoke.port_links``; top level ``test_review.test_cr4_injection_watchdog_counted`` and
+       ``test_cr4_ejection_overflow_counted`` (fail: they do not read ``LINK_EVENT`` yet,
+       known issue), ``ctrl_smoke.test_link_events``
    * - CR-5
      - The receiver's ``tvalid``, ``tlast`` and ``tuser`` came through the FIFO read and
        the CRC compare.
@@ -295,7 +298,7 @@ Code review of the main path
        other partitions keep their updates. The registers refuse a watchdog limit of zero
        while any label or bypass is active, and a fault commit while the limit is zero.
      - ``fault_smoke.switch_timeout``, ``ctrl_smoke``; top level
-       ``test_review.test_cr6_watchdog_zero``
+       ``test_review.test_cr6_watchdog_zero_refused``
 
 Partition commands under traffic
 ================================
