@@ -102,6 +102,17 @@ the unit benches ran beside the build. Not yet measured on two cores.
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 
+Failing tests (`dv/known_issues.txt`):
+- `test_faults.test_criterion_fail_under_traffic`: one packet of a pair cut by a software
+  and an automatic label is neither delivered nor refused (a hang of that pair).
+- `test_review.test_cr3_clear_labels_under_traffic`: a healthy stage-m box leaves at a
+  worm boundary, but the generation bump still makes the sources resend.
+- `test_protocol.test_pc2_resync_on_resend` and `test_pc3_multicast_to_given_up_member`:
+  the specification does not yet settle the retry count of a resend made while the
+  packet was not the oldest, or the multicast bit of a unicast-space copy.
+- `test_registers.test_register_strobes` reads a label before the 13-edge publication,
+  and the two CR-4 tests in `test_review` do not read `LINK_EVENT` yet.
+
 Not built yet:
 - Formal proofs (SymbiYosys), coverage measurement and `make pnr` are not set up.
 - The fault manager's port-link fault output (injection or ejection link over the error
@@ -112,7 +123,8 @@ Not built yet:
 
 Missed targets:
 - CI aims at ten minutes on 8 cores and at most 60 on 2. It took 33 minutes on 8 cores
-  (figures above), and on 2 cores the build alone would take about an hour. Hierarchical
+  (figures above). On 2 cores it was not measured; scaling the build alone by four gives
+  about 90 minutes, which is near the CI cut. Hierarchical
   verilation was tried: Verilator 5.052 built each box, transmitter and receiver once,
   but still inlined them into the parent, so nothing was saved. With `no_inline` on the
   three modules the C++ stays at about 610 MB, of which the transmitter class alone is
