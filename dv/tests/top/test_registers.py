@@ -130,8 +130,10 @@ async def test_register_strobes(dut):
     # Action bits whose strobe is low do nothing.
     label = Label(stage=2, link=5)
     await tb.write("SW_LABEL0", label.to_register())
+    # Labels are published after the stage-m boxes have switched in, well within the 200
+    # cycles that commit_faults allows, so both waits below use that figure.
     await tb.apb.write(tb.registers["FAULT_COMMIT"].address, 1, strb=0b1110, prot=PRIVILEGED)
-    await tb.cycles(10)
+    await tb.cycles(200)
     assert await tb.read("LABEL0") == 0, "FAULT_COMMIT acted with its strobe low"
     await tb.write("PART_MASK8", 0x1F)
     await tb.apb.write(tb.registers["PART_CMD"].address, part_command(0, 0x3F), strb=0b0111, prot=PRIVILEGED)
@@ -141,7 +143,7 @@ async def test_register_strobes(dut):
 
     # The same writes with every strobe act.
     await tb.write("FAULT_COMMIT", 1)
-    await tb.cycles(10)
+    await tb.cycles(200)
     assert await tb.read("LABEL0") == label.to_register()
     await tb.write("IRQ_ENABLE", 0)
     irq = await tb.read("IRQ_STATUS")
