@@ -282,8 +282,7 @@ Code review of the main path
        against the port's links and shown in the registers.
      - ``ni_tx_smoke.injection_watchdog_event``, ``ni_rx_smoke`` overflow test,
        ``fault_smoke.port_links``; top level ``test_review.test_cr4_injection_watchdog_counted`` and
-       ``test_cr4_ejection_overflow_counted`` (fail: they do not read ``LINK_EVENT`` yet,
-       known issue), ``ctrl_smoke.test_link_events``
+       ``test_cr4_ejection_overflow_counted``, ``ctrl_smoke.test_link_events``
    * - CR-5
      - The receiver's ``tvalid``, ``tlast`` and ``tuser`` came through the FIFO read and
        the CRC compare.

@@ -204,12 +204,18 @@ async def test_cr3_clear_labels_under_traffic(dut):
     assert not tb.board.errored_copies
 
 
-def event_register(tb, words):
-    """The register that the map gives for an event count, found by the words of its name."""
-    for name in tb.registers:
-        if all(word in name for word in words):
-            return name
-    raise TestFailure(f"the register map has no register for {' '.join(words).lower()} events")
+# LINK_EVENT[p]: injection link in [3:0], ejection link in [11:8], each as parity, misroute,
+# watchdog and overflow from bit 0 up (register map).
+INJECTION_WATCHDOG = 1 << 2
+EJECTION_OVERFLOW = 1 << 11
+
+
+def event_register(tb, port):
+    """The per-port link event register that the map gives for a port."""
+    name = f"LINK_EVENT{port}"
+    if name not in tb.registers:
+        raise TestFailure(f"the register map has no {name}")
+    return name
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -217,25 +223,26 @@ async def test_cr4_injection_watchdog_counted(dut):
     tb = await fault_setup(dut, seed=414)
     faults = Faults(tb)
     await configure(tb, watchdog=FAST_WATCHDOG)
-    name = event_register(tb, ("INJECT",))
-    before = await tb.read(name)
     port = 9
+    name = event_register(tb, port)
+    before = await tb.read(name)
     dead = faults.dead_link(6, port)
     for _ in range(3):
         tb.random_packet(port, 40, beats=8)
     await tb.cycles(6 * FAST_WATCHDOG)
     await dead.finish()
     after = await tb.read(name)
-    assert after != before, f"{name} did not count the injection-link watchdog ({before:#x})"
+    assert not before & INJECTION_WATCHDOG and after & INJECTION_WATCHDOG, \
+        f"{name} did not record the injection-link watchdog ({before:#x} then {after:#x})"
     await tb.drain(limit=6000)
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr4_ejection_overflow_counted(dut):
     tb = await fault_setup(dut, seed=415)
-    name = event_register(tb, ("OVERFLOW",))
-    before = await tb.read(name)
     port = 27
+    name = event_register(tb, port)
+    before = await tb.read(name)
     tb.egress_hold = 1 << port
     for source in (1, 2, 3, 4):
         tb.random_packet(source, port, beats=16)
@@ -253,7 +260,8 @@ async def test_cr4_ejection_overflow_counted(dut):
     await tb.cycles(4)
     after = await tb.read(name)
     assert injected.changed == 1
-    assert after != before, f"{name} did not count the flit at a full receiver ({before:#x})"
+    assert not before & EJECTION_OVERFLOW and after & EJECTION_OVERFLOW, \
+        f"{name} did not record the flit at a full receiver ({before:#x} then {after:#x})"
     tb.egress_hold = 0
     tb.board.allow_error_copies = True
     await tb.drain(limit=6000)

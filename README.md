@@ -110,7 +110,6 @@ Failing tests (`dv/known_issues.txt`):
 - `test_protocol.test_pc2_resync_on_resend` and `test_pc3_multicast_to_given_up_member`:
   the specification does not yet settle the retry count of a resend made while the
   packet was not the oldest, or the multicast bit of a unicast-space copy.
-- The two CR-4 tests in `test_review` do not read `LINK_EVENT` yet.
 
 Not built yet:
 - Formal proofs (SymbiYosys), coverage measurement and `make pnr` are not set up.
