@@ -2,10 +2,10 @@
 import argparse
 import ast
 import concurrent.futures
-import subprocess
 import os
 import pathlib
 import re
+import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -202,7 +202,9 @@ def main():
             )
         except Exception as failure:  # noqa: BLE001
             print(f"{module}: simulator run failed: {failure}")
-            print("\n".join((module_dir / "sim.log").read_text(errors="replace").splitlines()[-40:]))
+            log = module_dir / "sim.log"
+            if log.is_file():
+                print("\n".join(log.read_text(errors="replace").splitlines()[-40:]))
         outcome = parse_results(results_xml, module)
         timings[module] = time.monotonic() - module_started
         # A test with no result crashed or never ran, so it counts as failed.

@@ -1,4 +1,4 @@
-"""Builds a 64-port uk_fabric with its boxes and bound checkers in Verilator and runs the smoke tests."""
+"""Builds uk_fabric with its boxes and bound checkers in Verilator and runs the smoke tests."""
 
 import sys
 from pathlib import Path
@@ -43,9 +43,8 @@ def main():
         hdl_toplevel="uk_fabric",
         parameters={"NumPorts": FABRIC_PORTS},
         build_dir=build_dir,
-        # The generated model is over a thousand files at 64 ports and the tests spend
-        # their time in Python, so the C++ is compiled at -O1, which follows and
-        # overrides the default -Os.
+        # The tests spend their time in Python, so the C++ is compiled at -O1, which
+        # follows and overrides the default -Os.
         build_args=["-j", "2", "--assert", "-Wno-fatal", "--x-assign", "unique",
                     "--x-initial", "unique", "-CFLAGS", "-O1"],
         always=True,
