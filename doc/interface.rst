@@ -149,11 +149,13 @@ Egress
 ======
 
 The egress delivers the payload words of each data packet in order, with ``tid`` set to
-the source and ``tuser[1]`` set for a multicast copy. Header and CRC trailer are not
-delivered. Beats of one packet are contiguous: once the first beat is valid, no beat of
-another packet appears before ``tlast``. A packet whose CRC fails, which carries poison,
-or which was closed by an abort ends with ``tuser[0]`` set on its last beat. A consumer
-must discard such a packet, and the block delivers a good copy later by retransmission.
+the source and ``tuser[1]`` set when the source took the packet as a multicast. This
+includes a copy that a member receives in the unicast space (see the end-to-end protocol).
+Header and CRC trailer are not delivered. Beats of one packet are contiguous: once the
+first beat is valid, no beat of another packet appears before ``tlast``. A packet whose
+CRC fails, which carries poison, or which was closed by an abort ends with ``tuser[0]``
+set on its last beat. A consumer must discard such a packet, and the block delivers a good
+copy later by retransmission.
 
 Per source and destination pair, good packets are delivered exactly once and in ingress
 order unless the pair is reported unreachable. Packets from different sources reach one
@@ -244,7 +246,8 @@ except to set poison, so the CRC covers the header end to end.
      - receiver restarts its expected number from this packet
    * - 8:2
      - seq
-     - sequence number (unicast uses the low bits)
+     - sequence number (unicast uses the low bits, and bit 8 marks a multicast copy sent
+       in the unicast space)
    * - 1:0
      - gen
      - sender's generation
@@ -426,7 +429,10 @@ A mirror takes the multicast number when that member acknowledges the multicast,
 cleared only by a unicast acknowledgment that frees a slot. A member that was given up
 needs resynchronization. The next multicast that includes it sends no tree. That member's
 copy goes in the unicast space with the resync flag and its next unicast sequence number,
-and is retired by a unicast acknowledgment.
+and is retired by a unicast acknowledgment. The copy also sets header bit 8, which unicast
+numbers leave clear, and the receiver delivers it with ``tuser[1]`` set. For order and
+duplicates it is a unicast with the resync flag, so accepting it restarts the expected
+number and clears the stored multicast number of that source.
 
 These rules are checked by the protocol models (``make model``); see
 ``doc/protocol.rst``.

@@ -404,6 +404,7 @@ module uk_ni_rx
   logic                 out_last_q;
   logic                 out_error_q;
   logic                 out_mcast_q;
+  logic                 out_mcast_space_q;
   logic [AddrWidth-1:0] out_tid_q;
 
   assign out_ready = !out_valid_q || tile_rx_tready_i;
@@ -418,17 +419,19 @@ module uk_ni_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_data_q  <= '0;
-      out_last_q  <= 1'b0;
+      out_data_q <= '0;
+      out_last_q <= 1'b0;
       out_error_q <= 1'b0;
       out_mcast_q <= 1'b0;
-      out_tid_q   <= '0;
+      out_mcast_space_q <= 1'b0;
+      out_tid_q <= '0;
     end else if (egress_fire) begin
-      out_data_q  <= hold_data_q;
-      out_last_q  <= egress_last;
+      out_data_q <= hold_data_q;
+      out_last_q <= egress_last;
       out_error_q <= egress_last && packet_error;
-      out_mcast_q <= (packet_space_q == SPACE_MULTICAST);
-      out_tid_q   <= packet_source_q;
+      out_mcast_q <= (packet_space_q == SPACE_MULTICAST) || packet_seq_q[SeqWidth-1];  // copy mark
+      out_mcast_space_q <= (packet_space_q == SPACE_MULTICAST);
+      out_tid_q <= packet_source_q;
     end
   end
 
@@ -610,7 +613,7 @@ module uk_ni_rx
 
   assign rx_part_mcast_present_o = (mcast_entries_q != '0) ||
       ((state_q != RxIdle) && (packet_space_q == SPACE_MULTICAST)) ||
-      (out_valid_q && out_mcast_q);
+      (out_valid_q && out_mcast_space_q);
   assign rx_part_idle_o = ack_queue_empty && data_empty && ack_empty && (state_q == RxIdle) &&
       !out_valid_q;
 

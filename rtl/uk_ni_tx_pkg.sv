@@ -3,6 +3,9 @@ package uk_ni_tx_pkg;
 
   localparam int unsigned BeatCountWidth = $clog2(uk_pkg::MaxPayloadBeats + 1);
 
+  // Sequence field of a multicast copy sent in the unicast space
+  localparam logic [uk_pkg::SeqWidth-1:0] McastCopyMark = {1'b1, {(uk_pkg::SeqWidth - 1) {1'b0}}};
+
   typedef enum logic [2:0] {
     SLOT_FREE,
     SLOT_RESERVED,     // first beat accepted, packet not launched yet

@@ -231,7 +231,7 @@ module uk_ni_tx_send
     tree_header.seq = mcast_free_number_i;
     tree_header.gen = gen_i;
 
-    // A member given up earlier gets its copy in the unicast space with resync
+    // A member given up earlier gets its copy in the unicast space with resync and the copy mark
     copy_header.pkt_type = PKT_DATA;
     copy_header.space = mcast_copy_unicast_i ? SPACE_UNICAST : SPACE_MULTICAST;
     copy_header.dest = prep_dest_q;
@@ -240,8 +240,8 @@ module uk_ni_tx_send
     copy_header.path = prep_path_q;
     copy_header.retransmit = mcast_copy_retransmit_i;
     copy_header.resync = mcast_copy_unicast_i;
-    copy_header.seq = mcast_copy_unicast_i ? SeqWidth'(dest_seq_i[prep_dest_q[LogPorts-1:0]]) :
-                                             mcast_number_i;
+    copy_header.seq = mcast_copy_unicast_i ?
+        (SeqWidth'(dest_seq_i[prep_dest_q[LogPorts-1:0]]) | McastCopyMark) : mcast_number_i;
     copy_header.gen = gen_i;
   end
 

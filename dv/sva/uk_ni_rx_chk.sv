@@ -47,7 +47,8 @@ module uk_ni_rx_chk
     input logic                       egress_valid,
     input logic                       egress_fire,
     input logic [      DataWidth-1:0] hold_data_q,
-    input logic [      AddrWidth-1:0] packet_source_q
+    input logic [      AddrWidth-1:0] packet_source_q,
+    input logic                       out_mcast_space_q
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -318,8 +319,12 @@ module uk_ni_rx_chk
   a_idle_means_quiet :
   assert property (rx_part_idle_o |-> !rx_tile_tvalid_o && !rx_tx_ack_req_valid_o);
 
+  // A multicast copy sent in the unicast space needs no token, so it is not counted as present
   a_mcast_beat_present :
-  assert property (rx_tile_tvalid_o && rx_tile_tuser_o[1] |-> rx_part_mcast_present_o);
+  assert property (rx_tile_tvalid_o && out_mcast_space_q |-> rx_part_mcast_present_o);
+
+  a_mcast_space_flagged :
+  assert property (rx_tile_tvalid_o && out_mcast_space_q |-> rx_tile_tuser_o[1]);
 
   // COVERAGE
   c_error_beat :

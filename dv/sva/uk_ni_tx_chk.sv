@@ -299,6 +299,25 @@ module uk_ni_tx_chk
                    ((link_header.space == SPACE_UNICAST) == $past(mcast_copy_unicast)) &&
                    (link_header.resync == $past(mcast_copy_unicast)));
 
+  // The copy mark is the top sequence bit, which other unicast heads leave clear
+  logic copy_head_q;
+  logic copy_unicast_q;
+
+  always_ff @(posedge clk_i) begin
+    copy_head_q <= mcast_copy_head;
+    copy_unicast_q <= mcast_copy_head && mcast_copy_unicast;
+  end
+
+  a_copy_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   copy_unicast_q |-> link_header.seq[SeqWidth-1]);
+
+  a_unicast_seq_low :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_fabric_flit_o.valid && tx_fabric_flit_o.head &&
+                   (tx_fabric_flit_o.vc == 1'(VcData)) && (link_header.space == SPACE_UNICAST) &&
+                   !copy_head_q |-> link_header.seq[SeqWidth-1:UniSeqWidth] == '0);
+
   // INJECTION LINK EVENT
   a_watchdog_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)

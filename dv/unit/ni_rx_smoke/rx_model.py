@@ -12,6 +12,7 @@ from uk_model.header import packet_crc as reference_packet_crc  # noqa: E402
 DATA_VC = 0
 ACK_VC = 1
 UNI_SEQ_MASK = 0xF
+MCAST_COPY_MARK = 0x40  # top sequence bit of a multicast copy sent in the unicast space
 DUPLICATE_WINDOW = 4
 MAX_PAYLOAD_BEATS = 16
 ADDR_MASK = 0x3F
@@ -209,7 +210,8 @@ class RxModel:
             and packet_crc([hdr["header_word"]] + self.words) == tail_word
         )
         if self.words:
-            self.egress.append((hdr["source"], hdr["space"], tuple(self.words), not good))
+            multicast = int(hdr["space"] == 1 or bool(hdr["seq"] & MCAST_COPY_MARK))
+            self.egress.append((hdr["source"], multicast, tuple(self.words), not good))
         source = hdr["source"] % self.num_ports
         if good:
             if hdr["space"] == 0:

@@ -10,6 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from rx_model import (
     ACK_VC,
     DATA_VC,
+    MCAST_COPY_MARK,
     Flit,
     RxModel,
     ack_word,
@@ -61,10 +62,14 @@ class Stimulus:
             seq = rng.randrange(128)
         return seq, 0
 
-    def packet(self, length=None, kind="good", space=None, source=None):
+    def packet(self, length=None, kind="good", space=None, source=None, marked=None, seq=None):
         rng = self.rng
         source = rng.randrange(NUM_PORTS) if source is None else source
         space = (1 if rng.random() < 0.3 else 0) if space is None else space
+        # A member given up in an earlier multicast gets its copy in the unicast space, with
+        # resync and the copy mark.
+        if marked is None:
+            marked = space == 0 and rng.random() < 0.1
         bcast, dest = 0, OWN
         if space == 1 and rng.random() < 0.7:
             bcast = rng.randrange(1, NUM_PORTS)
@@ -73,7 +78,12 @@ class Stimulus:
             dest = OWN ^ (1 << rng.randrange(3))
             bcast &= ~(dest ^ OWN)
         gen = OWN_GEN ^ rng.randrange(1, 4) if kind == "foreign_gen" else OWN_GEN
-        seq, resync = self.pick_seq(source, space)
+        if seq is None:
+            seq, resync = self.pick_seq(source, space)
+        else:
+            resync = 0
+        if marked and space == 0:
+            seq, resync = (seq & 0xF) | MCAST_COPY_MARK, 1
         word = header(0, space, dest, source, bcast, seq, gen, resync=resync,
                       retransmit=rng.randrange(2), path=rng.randrange(2))
         if length is None:
@@ -464,6 +474,38 @@ async def multicast_answers(dut):
     bench.compare(model)
     kinds = {(space, nack) for _, space, nack, _, _ in model.ack_reqs}
     assert (1, 1) in kinds and (1, 0) in kinds, f"answers seen: {kinds}"
+
+
+@cocotb.test()
+async def multicast_copy_in_unicast_space(dut):
+    """A marked unicast copy leaves with the multicast bit and follows the unicast rules."""
+    rng = random.Random(45)
+    bench = Bench(dut, rng)
+    await bench.start()
+    model = new_model()
+    stimulus = Stimulus(rng, model, errors=False)
+    source = 6
+    stimulus.packet(space=1, source=source, seq=90)
+    stimulus.packet(space=0, source=source, seq=3, marked=True)
+    stimulus.packet(space=1, source=source, seq=90)
+    stimulus.packet(space=0, source=source, seq=3, marked=True)
+    stimulus.packet(space=0, source=source, seq=4, marked=False)
+    stimulus.packet(space=0, source=source, seq=5, marked=True, kind="crc")
+    await bench.run(stimulus)
+    bench.compare(model)
+
+    # The copy restarts the unicast number and clears the stored multicast number, so the
+    # same multicast number is taken again. The repeated copy is a duplicate.
+    assert [(flag, error) for _, flag, _, error in bench.egress] == [
+        (1, False), (1, False), (1, False), (0, False), (1, True)
+    ], bench.egress
+    assert bench.ack_reqs == [
+        (source, 1, 0, 90, OWN_GEN),
+        (source, 0, 0, 3, OWN_GEN),
+        (source, 1, 0, 90, OWN_GEN),
+        (source, 0, 0, 3, OWN_GEN),
+        (source, 0, 0, 4, OWN_GEN),
+    ], bench.ack_reqs
 
 
 @cocotb.test()

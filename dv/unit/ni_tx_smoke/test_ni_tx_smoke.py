@@ -21,6 +21,8 @@ STATUS_UNREACHABLE = 2
 STATUS_OVERLENGTH = 3
 STATUS_UNDELIVERABLE = 4
 
+MCAST_COPY_MARK = 0x40  # top sequence bit of a multicast copy in the unicast space
+
 
 # FLIT AND HEADER
 def odd_parity(value):
@@ -1230,7 +1232,7 @@ async def given_up_member_resync(dut):
     assert int(dut.tx_part_idle_o.value) == 1
 
     # A given-up member may hold number 0 or not, so the next multicast sends no tree and gives
-    # that member a unicast copy with resync and its next unicast number.
+    # that member a unicast copy with resync, its next unicast number and the multicast mark.
     bench.set_labels([])
     dut.fault_tx_gen_i.value = 1
     bench.token_log.clear()
@@ -1244,12 +1246,31 @@ async def given_up_member_resync(dut):
     for worm, member in zip(worms, members):
         head = header_fields(worm["flits"][0]["data"])
         if member in lost:
-            check_data_worm(worm, member, second, seq=0, gen=1, space=0, resync=1, path=0)
+            check_data_worm(worm, member, second, seq=MCAST_COPY_MARK, gen=1, space=0, resync=1,
+                            path=0)
         else:
             check_data_worm(worm, member, second, seq=head["seq"], gen=1, space=1, path=0)
             numbers.add(head["seq"])
     assert len(numbers) == 1 and 0 not in numbers, numbers
     number = numbers.pop()
+
+    # On expiry every pending member gets a resent copy, and the unicast one keeps its mark
+    bench.set_cfg(timeout=60)
+    for _ in range(200):
+        if len(bench.worms[0]) >= 1 + 2 * len(members):
+            break
+        await bench.wait(1)
+    bench.set_cfg()
+    await bench.wait(20)
+    resent = bench.worms[0][1 + len(members):]
+    assert len(resent) == len(members), f"{len(resent)} copies resent on one expiry"
+    for worm, member in zip(resent, members):
+        if member in lost:
+            check_data_worm(worm, member, second, seq=MCAST_COPY_MARK, retransmit=1, gen=1,
+                            space=0, resync=1, path=0)
+        else:
+            check_data_worm(worm, member, second, seq=number, retransmit=1, gen=1, space=1,
+                            path=0)
     for member in members:
         if member in lost:
             bench.ack(member, 0, gen=1)
