@@ -387,7 +387,9 @@ destination in order, with the retransmit flag set. Only the oldest packet to a
 destination runs an expiring timer. The optional retry limit (off after reset) drops the
 oldest packet outstanding to a destination after that many resends and reports it with
 code 4. It never drops a younger packet while an older one to the same destination is
-outstanding.
+outstanding. Only resends caused by an expiry of the packet's own timer count. Resends
+made while the packet is not the oldest, after an older packet is dropped or at a
+generation bump do not, so a packet that becomes the oldest starts with the whole limit.
 
 The generation (2 bits) is equal for all ports of a partition and is bumped by the fault
 manager when a label, enable or bypass change affects that partition. The receiver drops

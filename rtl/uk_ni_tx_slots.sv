@@ -350,9 +350,6 @@ module uk_ni_tx_slots
 
         if (resend_done_i && (resend_current_i == SlotWidth'(k)) && is_outstanding[k]) begin
           timer_q[k] <= '0;
-          if (retries_q[k] != '1) begin
-            retries_q[k] <= retries_q[k] + 1'b1;
-          end
         end
 
         if (ack_free[k] || (mcast_complete_i && mcast_outstanding[k])) begin
@@ -361,9 +358,12 @@ module uk_ni_tx_slots
 
         if (mcast_resend_o && (expire_slot == SlotWidth'(k))) begin
           timer_q[k] <= '0;
-          if (retries_q[k] != '1) begin
-            retries_q[k] <= retries_q[k] + 1'b1;
-          end
+        end
+
+        // Only the slot's own expiries count, not resends behind an older packet or a bump
+        if (expire_valid && !expire_drop && (expire_slot == SlotWidth'(k)) &&
+            (retries_q[k] != '1)) begin
+          retries_q[k] <= retries_q[k] + 1'b1;
         end
 
         if (dropping_valid && (dropping_slot == SlotWidth'(k))) begin

@@ -67,7 +67,12 @@ module uk_ni_tx_chk
     // Members given up in an earlier multicast
     input logic                                            tree_resync_member,
     input logic                                            mcast_copy_head,
-    input logic                                            mcast_copy_unicast
+    input logic                                            mcast_copy_unicast,
+
+    // Retry counts
+    input logic           [ NumSlots-1:0][ RetryWidth-1:0] slot_retries_q,
+    input logic                                            slot_expire_valid,
+    input logic           [SlotWidth-1:0]                  slot_expire_slot
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -318,6 +323,20 @@ module uk_ni_tx_chk
                    (tx_fabric_flit_o.vc == 1'(VcData)) && (link_header.space == SPACE_UNICAST) &&
                    !copy_head_q |-> link_header.seq[SeqWidth-1:UniSeqWidth] == '0);
 
+  // RETRY COUNTS
+  // Only an expiry of the slot's own timer raises its count
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_retry
+    logic expired_q;
+
+    always_ff @(posedge clk_i) begin
+      expired_q <= slot_expire_valid && (slot_expire_slot == SlotWidth'(slot));
+    end
+
+    a_retry_own_expiry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                     slot_retries_q[slot] > $past(slot_retries_q[slot]) |-> expired_q);
+  end
+
   // INJECTION LINK EVENT
   a_watchdog_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
@@ -408,5 +427,8 @@ bind uk_ni_tx uk_ni_tx_chk u_chk (
     .slot_allocate_hold     (slot_allocate),
     .tree_resync_member     ((u_mcast.launch_members & u_mcast.resync_member_q) != '0),
     .mcast_copy_head        (mcast_copy_head),
-    .mcast_copy_unicast     (mcast_copy_unicast)
+    .mcast_copy_unicast     (mcast_copy_unicast),
+    .slot_retries_q         (u_slots.retries_q),
+    .slot_expire_valid      (u_slots.expire_valid),
+    .slot_expire_slot       (u_slots.expire_slot)
 );

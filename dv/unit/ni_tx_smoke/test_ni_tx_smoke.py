@@ -612,6 +612,46 @@ async def retry_limit(dut):
 
 
 @cocotb.test()
+async def retry_count_own_expiry(dut):
+    random.seed(36)
+    bench = Bench(dut)
+    await bench.start()
+    # Only expiries of a packet's own timer count. B is resent with A, after A's drop and on
+    # its own expiry, and only the last of these counts towards the limit of one.
+    bench.set_cfg(timeout=40, retry=1)
+    first, second = random_words(2), random_words(3)
+    bench.send(50, first)
+    bench.send(50, second)
+    await bench.wait(400)
+    assert [(c, d) for _, c, d in bench.status] == [(STATUS_UNDELIVERABLE, 50)] * 2, bench.status
+    heads = data_heads(bench, 50)
+    copies_a = [worm for worm, head in heads if head["seq"] == 0]
+    copies_b = [worm for worm, head in heads if head["seq"] == 1]
+    assert len(copies_a) == 2 and len(copies_b) == 4, (len(copies_a), len(copies_b))
+    check_data_worm(copies_a[1], 50, first, seq=0, retransmit=1)
+    check_data_worm(copies_b[1], 50, second, seq=1, retransmit=1)
+    assert copies_a[1]["start"] < copies_b[1]["start"], "go-back-N resend out of order"
+    for worm in copies_b[2:]:
+        check_data_worm(worm, 50, second, seq=1, retransmit=1, resync=1)
+
+    # A resend at a generation change does not count either
+    bench.status.clear()
+    bench.set_cfg()
+    words = random_words(2)
+    bench.send(33, words)
+    await bench.wait(20)
+    bench.set_cfg(timeout=40, retry=1)
+    dut.fault_tx_gen_i.value = 1
+    await bench.wait(300)
+    worms = data_heads(bench, 33)
+    assert len(worms) == 3, len(worms)
+    for worm, _ in worms[1:]:
+        check_data_worm(worm, 33, words, seq=0, retransmit=1, gen=1)
+    assert [(c, d) for _, c, d in bench.status] == [(STATUS_UNDELIVERABLE, 33)], bench.status
+    bench.check_errors()
+
+
+@cocotb.test()
 async def ack_injection(dut):
     random.seed(10)
     bench = Bench(dut)
