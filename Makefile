@@ -31,8 +31,8 @@ setup:
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -GNumPorts=$(NUM_PORTS) --top-module uk_min $(RTL_FILES)
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM -GNumPorts=8 --top-module uk_min $(RTL_FILES)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM +define+UK_NUM_PORTS=$(NUM_PORTS) --top-module uk_min $(RTL_FILES)
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM +define+UK_NUM_PORTS=8 --top-module uk_min $(RTL_FILES)
 
 # slang waivers, each for a pattern the RTL uses on purpose:
 #   unused              package items are shared by units that each use only some
@@ -46,8 +46,8 @@ SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-bitwise
 	-Wno-useless-cast -Wno-case-redundant-default -Wno-case-enum-explicit
 
 lint-slang:
-	slang --quiet -Weverything $(SLANG_WAIVERS) -Werror -GNumPorts=$(NUM_PORTS) --top uk_min $(RTL_FILES)
-	slang --quiet -Weverything $(SLANG_WAIVERS) -Werror -GNumPorts=8 --top uk_min $(RTL_FILES)
+	slang --quiet -Weverything $(SLANG_WAIVERS) -Werror -DUK_NUM_PORTS=$(NUM_PORTS) --top uk_min $(RTL_FILES)
+	slang --quiet -Weverything $(SLANG_WAIVERS) -Werror -DUK_NUM_PORTS=8 --top uk_min $(RTL_FILES)
 
 # ELABORATION
 # The design is flattened so that loops through several units are found. At 64 ports the
@@ -57,7 +57,7 @@ ELAB_PORTS ?= 8
 
 elab:
 	mkdir -p build/elab
-	yosys -q -l build/elab/yosys.log -p 'read_slang -GNumPorts=$(ELAB_PORTS) --top uk_min $(RTL_FILES); hierarchy -check -top uk_min; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr'
+	yosys -q -l build/elab/yosys.log -p 'read_slang -DUK_NUM_PORTS=$(ELAB_PORTS) --top uk_min $(RTL_FILES); hierarchy -check -top uk_min; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr'
 	@echo "elab: no latch, loop, undriven or multiply driven net at $(ELAB_PORTS) ports"
 
 # SIMULATION

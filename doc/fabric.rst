@@ -197,9 +197,13 @@ bit covers.
 Fault injection
 ===============
 
-The testbench forces the link arrays below. Both are unpacked arrays of packed structs
-marked ``public_flat_rw`` and ``forceable`` for Verilator, indexed ``[level][label]`` with
-level 0 to m. Without ``forceable`` a force through VPI is silently ignored.
+Every link passes through a signal of its own, ``g_tap[level].g_link[label]``, between
+its driver and the arrays ``link_flit`` and ``link_rsp`` that the fabric reads. The
+testbench forces these tap signals. The Verilator control files make them
+``public_flat_rw`` and ``forceable`` (without ``forceable`` a force through VPI is
+silently ignored). The arrays themselves are not forced, because Verilator recomputes a
+whole forceable array after every write of an element, which made 160 MB of the
+top-level model's C++ when the two arrays were forceable.
 
 .. list-table::
    :header-rows: 1
@@ -207,10 +211,10 @@ level 0 to m. Without ``forceable`` a force through VPI is silently ignored.
    * - signal
      - type
      - meaning
-   * - ``u_fabric.link_flit[i][j]``
+   * - ``u_fabric.g_tap[i].g_link[j].tap_flit``
      - ``uk_flit_t``
      - stage-i output link j as its receiver sees it
-   * - ``u_fabric.link_rsp[i][j]``
+   * - ``u_fabric.g_tap[i].g_link[j].tap_rsp``
      - ``uk_link_rsp_t``
      - the response of that link as its sender sees it
 
@@ -259,10 +263,8 @@ Smoke test
 ``dv/unit/fabric_smoke`` builds the 64-port fabric with real boxes and both checkers and
 runs thirteen cocotb tests against Python port models (``python3
 dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). ``make test``
-runs it beside the top-level tests. The build is flat. A hierarchical build with
-``uk_box`` as a Verilator hierarchy block compiles the seven box blocks but then still
-inlines every box into the parent (Verilator 5.052 does not reuse blocks of a
-parameterized module), so it only adds work.
+runs it beside the top-level tests. ``uk_box`` is a Verilator hierarchical block, so
+the 224 boxes share one compiled model (see ``doc/verification.rst``).
 
 - Zero-load head latency over a set of pairs that crosses every box straight and
   exchanged, with stage m bypassed and enabled.

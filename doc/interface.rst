@@ -13,7 +13,10 @@ from. The plan behind it is the architecture note (``doc/architecture.rst``).
 Ports
 =====
 
-Per-port signals are packed arrays indexed by port number (``[NumPorts-1:0]``).
+Per-port signals are packed arrays indexed by port number (``[NumPorts-1:0]``). The
+port count is the package constant ``uk_pkg::NumPorts``, 64 for the product. It is set
+at build time by the define ``UK_NUM_PORTS`` (for example ``+define+UK_NUM_PORTS=8`` in
+Verilator or ``-DUK_NUM_PORTS=8`` in slang), not by a module parameter.
 
 .. list-table::
    :header-rows: 1

@@ -6,7 +6,8 @@ Network interface, rx
 end-to-end protocol and delivers its payload to the tile on AXI4-Stream. It also sinks the
 acknowledgment VC and hands good acknowledgments to the tx of the same port, and it queues
 the answers that this port owes to other sources. There is one instance per port
-(``g_port[*].u_ni_rx`` in ``uk_min``), with parameters ``NumPorts`` and ``PortIndex``.
+(``g_port[*].u_ni_rx`` in ``uk_min``), which gets its port number on the tied input
+``port_index_i``.
 
 Datapath
 ========
@@ -50,7 +51,7 @@ outcome decides the rest of the worm.
      - action
    * - poisoned head, head with tail set, or type not data
      - drop the worm
-   * - destination differs from ``PortIndex`` in a bit that ``bcast`` does not cover
+   * - destination differs from ``port_index_i`` in a bit that ``bcast`` does not cover
      - drop the worm, one misroute event
    * - generation differs from ``fault_rx_gen_i``
      - drop the worm
@@ -133,7 +134,7 @@ Acknowledgment VC
 The acknowledgment FIFO is popped in every cycle that it holds a flit, so ``blocked[1]`` is
 never set. A flit is handed to the tx on ``rx_tx_ack_rcv_valid_o`` in the cycle it leaves
 the FIFO when it has head and tail set, no poison, type acknowledgment, a good CRC-6 over
-``{header[31:18], header[11:0]}`` and ``dest`` equal to ``PortIndex``. Any other flit is
+``{header[31:18], header[11:0]}`` and ``dest`` equal to ``port_index_i``. Any other flit is
 dropped. An acknowledgment with a good CRC-6 and a foreign destination also counts one
 misroute event. The tx checks the generation.
 
@@ -192,7 +193,7 @@ Results
      - 718 cycles
 
 Both figures were measured by the smoke test (``make -C dv/unit/ni_rx_smoke``), which runs
-in Verilator with the bound checker at ``NumPorts = 64`` and ``PortIndex = 37``. The
+in Verilator with the bound checker at ``NumPorts = 64`` and ``port_index_i`` = 37. The
 receiver budget grew from 3 to 4 cycles with the egress register. At the top level
 ``test_perf`` (``make test``) measures 18 cycles of zero-load latency with the stage-m
 boxes bypassed and 20 with them enabled, exactly the targets, so the block has no
@@ -206,7 +207,7 @@ Open points
 ===========
 
 * A multicast head is checked with the ``bcast`` mask applied to ``dest``, following the
-  misroute rule, rather than ``dest`` against ``PortIndex`` alone.
+  misroute rule, rather than ``dest`` against ``port_index_i`` alone.
 * The order state costs 768 flops per port at 64 ports. It has not been through ``make
   synth`` yet.
 * The acknowledgment FIFO is popped in every cycle that it holds a flit and takes at most

@@ -47,6 +47,19 @@ at NumPorts = 64 with assertions on and random initial values. Everything is bui
 and every test module runs against that build (``make test``, which calls
 ``dv/run_tests.py``).
 
+The build compiles each repeated unit once. ``uk_box``, ``uk_ni_tx`` and ``uk_ni_rx`` are
+Verilator hierarchical blocks (``hier_block`` in ``dv/tests/top/uk_min_tb.vlt``,
+``--hierarchical``), so the 224 boxes and the 128 interfaces share three compiled models
+and the parent holds the fabric wiring, the controllers and their checkers. Verilator
+reuses a block only when its module has no parameters, which is why the port count is
+the package constant ``uk_pkg::NumPorts`` (define ``UK_NUM_PORTS``) and the box takes its
+stage on the tied input ``stage_i``. The parent's pass sees only the ports of a block, so
+the checkers bound into the blocks are compiled in the blocks' own passes and the
+parent's pass is given ``UK_HIER_PARENT`` to skip those binds (``dv/verilator_hier.py``).
+The parent treats each block as one function of all its inputs, which Verilator reports
+as combinational loops (``UNOPTFLAT``, waived for this build); the model settles them by
+iterating.
+
 * One coroutine drives all 64 ingress ports on each clock edge, and one watches all 64
   egress ports and status ports. Port arrays are driven and read as whole vectors.
   Packets are ``AxiStreamFrame`` objects.
@@ -70,10 +83,10 @@ and every test module runs against that build (``make test``, which calls
   runs at 1.0.
 
 Faults are injected from outside the design by forcing the fabric's link signals
-(``u_fabric.link_flit[level][link]`` and ``u_fabric.link_rsp[level][link]``, level i
-holding the stage-i output links). The Verilator control file
-``dv/tests/top/uk_min_tb.vlt`` makes them public and forceable and makes the top's ports
-public, so the build needs no global ``--public-flat-rw``. The product has no
+(``u_fabric.g_tap[level].g_link[link].tap_flit`` and ``.tap_rsp``, level i holding the
+stage-i output links). The Verilator control file ``dv/tests/top/uk_min_tb.vlt`` makes
+them public and forceable and makes the top's ports public, so the build needs no global
+``--public-flat-rw``. The product has no
 fault-injection switch. While a test injects a worm, it clears the fabric checker's
 ``credit_check_enable``, because the injected flits break credit conservation on purpose.
 

@@ -115,7 +115,7 @@ overflow tests, where the counters legitimately differ from what the link carrie
 NI tx testbench
 ===============
 
-``uk_ni_tx`` is built alone at ``NumPorts`` = 64 and ``PortIndex`` = 37. The testbench
+``uk_ni_tx`` is built alone at ``NumPorts`` = 64 and ``port_index_i`` = 37. The testbench
 drives the ingress with AXI4-Stream rules (``tvalid`` stays high until the beat is taken),
 and drives ``tdest`` and ``tuser`` with noise after the first beat of a packet. It plays
 the downstream receiver of the injection link, the rx of its own port on both

@@ -12,6 +12,8 @@ import xml.etree.ElementTree as ElementTree
 
 import cocotb_tools.runner as cocotb_runner
 
+import verilator_hier
+
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 TEST_DIR = ROOT / "dv" / "tests" / "top"
 MODEL_DIR = ROOT / "dv" / "model"
@@ -42,27 +44,21 @@ UNIT_RUNNERS = [
     ("model_tests", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]),
 ]
 
-# Verilation itself runs on one thread unless --verilate-jobs is given.
+# Verilation itself runs on one thread unless --verilate-jobs is given. The control file
+# names uk_box, uk_ni_tx and uk_ni_rx as hierarchical blocks, so each of them is verilated
+# and compiled once (one library per block) instead of 224 boxes and 128 interfaces being
+# inlined into the top.
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign", "unique",
     "--x-initial", "unique",
     "--verilate-jobs", str(BUILD_JOBS),
-]
+] + verilator_hier.ARGUMENTS
 
 
-class TopRunner(cocotb_runner.Verilator):
-    """Stock runner without its global --public-flat-rw, which keeps Verilator from optimizing.
-
-    The control file makes public only the top's ports and the fabric links that the fault
-    tests force.
-    """
-
-    def _build_command(self):
-        commands = super()._build_command()
-        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-        commands[1] = commands[1] + MAKE_OPTIONS
-        return commands
+class TopRunner(verilator_hier.HierarchicalVerilator):
+    make_options = MAKE_OPTIONS
+    jobs = BUILD_JOBS
 
 
 def read_file_list(path):

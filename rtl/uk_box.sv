@@ -1,12 +1,10 @@
 // Two-by-two interchange box with two VCs, multicast and cut-through switching.
 module uk_box
   import uk_pkg::*;
-#(
-    parameter int unsigned NumPorts = 64,
-    parameter int unsigned Stage = 0  // 0 .. $clog2(NumPorts); the top value is stage m
-) (
+(
     input logic clk_i,
     input logic rst_ni,
+    input logic [StageWidth-1:0] stage_i,  // 0 .. log2 of NumPorts, the top value is stage m
     input logic [AddrWidth-1:0] box_index_i,  // 0 .. NumPorts/2-1, tied to a constant
     input uk_flit_t [1:0] in_flit_i,
     output uk_link_rsp_t [1:0] in_rsp_o,
@@ -33,12 +31,7 @@ module uk_box
 );
 
   localparam int unsigned NumSides = 2;
-  localparam int unsigned LogPorts = $clog2(NumPorts);
   localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1);
-
-  if (Stage > LogPorts) begin : g_bad_parameters
-    $error("uk_box: Stage out of range");
-  end
 
   // INPUTS
   logic [NumSides-1:0][NumVcs-1:0]                 fifo_valid;
@@ -58,12 +51,11 @@ module uk_box
 
   for (genvar side = 0; side < NumSides; side++) begin : g_in
     uk_box_in #(
-        .NumPorts  (NumPorts),
-        .Stage     (Stage),
         .InputIndex(side)
     ) u_in (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .stage_i        (stage_i),
         .box_index_i    (box_index_i),
         .link_flit_i    (in_flit_i[side]),
         .link_credit_o  (in_credit[side]),

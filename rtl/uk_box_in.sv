@@ -2,13 +2,12 @@
 module uk_box_in
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64,
-    parameter int unsigned Stage = 0,
-    parameter int unsigned InputIndex = 0,
-    localparam int unsigned LogPorts = $clog2(NumPorts)
+    parameter  int unsigned InputIndex = 0,
+    localparam int unsigned LogPorts   = $clog2(NumPorts)
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic [StageWidth-1:0] stage_i,  // a constant, LogPorts for stage m
     input logic [AddrWidth-1:0] box_index_i,  // box number within its stage, a constant
 
     // LINK
@@ -44,17 +43,22 @@ module uk_box_in
 
   localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1);
 
-  // Bit Stage of the own link label is the input index. At stage m the pair differs
-  // in bit 0 instead.
+  // Bit stage_i of the own link label is the input index. At stage m the pair differs
+  // in bit 0 instead. Stage and box number are ports tied to constants, so every box
+  // shares one module and synthesis folds the selects below.
   localparam int unsigned StageM = LogPorts;
-  // The box number is a port tied to a constant, so all boxes of a stage share one module.
-  localparam logic [AddrWidth-1:0] LowMask = (Stage < StageM) ? AddrWidth'((1 << Stage) - 1) : '0;
+  logic                 stage_m;
+  logic [AddrWidth-1:0] stage_bit;  // one-hot bit of the stage, zero at stage m
+  logic [AddrWidth-1:0] low_mask;
   logic [AddrWidth-1:0] input_label;
 
-  assign input_label =
-      (Stage < StageM) ? (((box_index_i & ~LowMask) << 1) | AddrWidth'(InputIndex << Stage) |
-                          (box_index_i & LowMask))
-                       : ((box_index_i << 1) | AddrWidth'(InputIndex));
+  assign stage_m = stage_i == StageWidth'(StageM);
+  assign stage_bit = stage_m ? '0 : AddrWidth'(1) << stage_i;
+  assign low_mask = stage_bit - 1'b1;
+
+  assign input_label = stage_m ? ((box_index_i << 1) | AddrWidth'(InputIndex)) :
+      (((box_index_i & ~low_mask) << 1) | (InputIndex != 0 ? stage_bit : '0) |
+       (box_index_i & low_mask));
 
   typedef struct packed {
     logic                 drop;
@@ -95,37 +99,44 @@ module uk_box_in
       header.bcast : '0;
   assign header_mcast = |bcast_used;
 
-  if (Stage == StageM) begin : g_stage_m
-    assign misrouted  = header.source != input_label;
-    assign exchange   = header.path;
-    assign head_route = (header.path ^ 1'(InputIndex)) ? 2'b10 : 2'b01;
-  end else begin : g_stage_i
-    // Bits above the stage are routed already, bits from 1 up to it not yet, and
-    // bit 0 was set by the stage-m path choice.
-    always_comb begin
-      misrouted = 1'b0;
-      for (int unsigned bit_index = 0; bit_index < LogPorts; bit_index++) begin
-        if (bit_index > Stage) begin
-          if (input_label[bit_index] != header.dest[bit_index] && !bcast_used[bit_index]) begin
-            misrouted = 1'b1;
-          end
-        end else if (bit_index >= 1) begin
-          if (input_label[bit_index] != header.source[bit_index]) begin
-            misrouted = 1'b1;
-          end
-        end else if (input_label[0] != (header.source[0] ^ header.path)) begin
-          misrouted = 1'b1;
+  // Below stage m, bits above the stage are routed already, bits from 1 up to it not
+  // yet, and bit 0 was set by the stage-m path choice.
+  logic dest_bit;
+  logic bcast_bit;
+  logic inner_misrouted;
+
+  assign dest_bit  = |(header.dest & stage_bit);
+  assign bcast_bit = |(bcast_used & stage_bit);
+
+  always_comb begin
+    inner_misrouted = 1'b0;
+    for (int unsigned bit_index = 0; bit_index < LogPorts; bit_index++) begin
+      if (bit_index > 32'(stage_i)) begin
+        if (input_label[bit_index] != header.dest[bit_index] && !bcast_used[bit_index]) begin
+          inner_misrouted = 1'b1;
         end
+      end else if (bit_index >= 1) begin
+        if (input_label[bit_index] != header.source[bit_index]) begin
+          inner_misrouted = 1'b1;
+        end
+      end else if (input_label[0] != (header.source[0] ^ header.path)) begin
+        inner_misrouted = 1'b1;
       end
     end
+  end
 
-    assign exchange = header.dest[Stage] != 1'(InputIndex) || bcast_used[Stage];
-
-    always_comb begin
-      if (bcast_used[Stage]) begin
+  always_comb begin
+    if (stage_m) begin
+      misrouted  = header.source != input_label;
+      exchange   = header.path;
+      head_route = (header.path ^ 1'(InputIndex)) ? 2'b10 : 2'b01;
+    end else begin
+      misrouted = inner_misrouted;
+      exchange  = dest_bit != 1'(InputIndex) || bcast_bit;
+      if (bcast_bit) begin
         head_route = 2'b11;
       end else begin
-        head_route = header.dest[Stage] ? 2'b10 : 2'b01;
+        head_route = dest_bit ? 2'b10 : 2'b01;
       end
     end
   end

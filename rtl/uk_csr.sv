@@ -2,7 +2,6 @@
 module uk_csr
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned NumPairs = NumLabels * (NumLabels - 1) / 2
@@ -541,9 +540,7 @@ module uk_csr
   // FIREWALL EVENT
   logic [DataWidth-1:0] firewall_record;
 
-  uk_csr_event_record #(
-      .NumPorts(NumPorts)
-  ) u_firewall (
+  uk_csr_event_record u_firewall (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .event_i     (fabric_csr_firewall_i),
@@ -554,9 +551,7 @@ module uk_csr
   // BOX FIFO OVERFLOW EVENT
   logic [DataWidth-1:0] overflow_record;
 
-  uk_csr_event_record #(
-      .NumPorts(NumPorts)
-  ) u_overflow (
+  uk_csr_event_record u_overflow (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .event_i     (fabric_csr_overflow_i),
@@ -573,9 +568,7 @@ module uk_csr
 
   assign link_event_write = write_ok && (access_reg_q == REG_LINK_EVENT);
 
-  uk_csr_port_status #(
-      .NumPorts(NumPorts)
-  ) u_port_status (
+  uk_csr_port_status u_port_status (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .tx_status_valid_i (tx_csr_status_valid_i),

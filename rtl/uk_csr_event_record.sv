@@ -2,7 +2,6 @@
 module uk_csr_event_record
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned NumInputs = 2 * NumBoxes,  // box inputs per stage

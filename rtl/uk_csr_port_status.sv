@@ -2,7 +2,6 @@
 module uk_csr_port_status
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts   = 64,
     localparam int unsigned LogPorts   = $clog2(NumPorts),
     localparam int unsigned EventWidth = 2 * $bits(uk_link_event_t)  // injection, ejection
 ) (

@@ -2,7 +2,6 @@
 module uk_fabric
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2
 ) (
@@ -69,13 +68,30 @@ module uk_fabric
   // LINKS
   // link_flit[i][j] is stage-i output link j as its receiver sees it, and link_rsp[i][j]
   // is that link's response as its sender sees it. Level m is the stage-m multiplexer
-  // output and level 0 the ejection link. The testbench forces these to inject faults.
-  // Levels 0 and 1 feed each other through the stage-0 demultiplexer, which Verilator
-  // reports as a loop over the whole array although no bit depends on itself.
+  // output and level 0 the ejection link. Levels 0 and 1 feed each other through the
+  // stage-0 demultiplexer, which Verilator reports as a loop over the whole array although
+  // no bit depends on itself.
   /* verilator lint_off UNOPTFLAT */
   uk_flit_t link_flit[LogPorts+1][NumPorts];
   uk_link_rsp_t link_rsp[LogPorts+1][NumPorts];
+  uk_flit_t link_flit_driven[LogPorts+1][NumPorts];
+  uk_link_rsp_t link_rsp_driven[LogPorts+1][NumPorts];
   /* verilator lint_on UNOPTFLAT */
+
+  // Each link passes through a signal of its own, which the testbench forces to inject
+  // faults. A simulator that can force a whole array recomputes all of it after every
+  // write, so the arrays are not forced.
+  for (genvar level = 0; level <= LogPorts; level++) begin : g_tap
+    for (genvar link = 0; link < NumPorts; link++) begin : g_link
+      uk_flit_t     tap_flit;
+      uk_link_rsp_t tap_rsp;
+
+      assign tap_flit = link_flit_driven[level][link];
+      assign tap_rsp = link_rsp_driven[level][link];
+      assign link_flit[level][link] = tap_flit;
+      assign link_rsp[level][link] = tap_rsp;
+    end
+  end
 
   // BOX PORTS BY STAGE AND LABEL
   uk_flit_t box_in_flit[LogPorts+1][NumPorts];
@@ -176,12 +192,10 @@ module uk_fabric
       assign box_firewall_drop[stage][box] = in_firewall_drop;
       assign box_overflow[stage][box]      = in_overflow;
 
-      uk_box #(
-          .NumPorts(NumPorts),
-          .Stage   (stage)
-      ) u_box (
+      uk_box u_box (
           .clk_i             (clk_i),
           .rst_ni            (rst_ni),
+          .stage_i           (StageWidth'(stage)),
           .box_index_i       (AddrWidth'(box)),
           .in_flit_i         (in_flit),
           .in_rsp_o          (in_rsp),
@@ -319,13 +333,13 @@ module uk_fabric
           tx_fabric_flit_i[Port] : IdleFlit;
       always_comb begin
         if (stagem_abort[box][side]) begin
-          link_flit[StageM][Port] = AbortFlit;
+          link_flit_driven[StageM][Port] = AbortFlit;
         end else if (!stagem_connect[box]) begin
-          link_flit[StageM][Port] = IdleFlit;
+          link_flit_driven[StageM][Port] = IdleFlit;
         end else if (stagem_in_path[box]) begin
-          link_flit[StageM][Port] = box_out_flit[StageM][Port];
+          link_flit_driven[StageM][Port] = box_out_flit[StageM][Port];
         end else begin
-          link_flit[StageM][Port] = tx_fabric_flit_i[Port];
+          link_flit_driven[StageM][Port] = tx_fabric_flit_i[Port];
         end
       end
 
@@ -377,9 +391,9 @@ module uk_fabric
   // INNER STAGES
   for (genvar stage = 1; stage < StageM; stage++) begin : g_inner
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
-      assign link_flit[stage][label]    = box_out_flit[stage][label];
+      assign link_flit_driven[stage][label]    = box_out_flit[stage][label];
       assign box_in_flit[stage][label]  = link_flit[stage+1][label];
-      assign link_rsp[stage+1][label]   = box_in_rsp[stage][label];
+      assign link_rsp_driven[stage+1][label]   = box_in_rsp[stage][label];
       assign box_out_rsp[stage][label]  = link_rsp[stage][label];
       assign box_in_dead[stage][label]  = fault_fabric_dead_i[stage+1][label];
       assign box_out_dead[stage][label] = fault_fabric_dead_i[stage][label];
@@ -415,28 +429,28 @@ module uk_fabric
           link_flit[1][Port] : IdleFlit;
       always_comb begin
         if (stage0_abort[box][side]) begin
-          link_flit[0][Port] = AbortFlit;
+          link_flit_driven[0][Port] = AbortFlit;
         end else if (!stage0_connect[box]) begin
-          link_flit[0][Port] = IdleFlit;
+          link_flit_driven[0][Port] = IdleFlit;
         end else if (stage0_in_path[box]) begin
-          link_flit[0][Port] = box_out_flit[0][Port];
+          link_flit_driven[0][Port] = box_out_flit[0][Port];
         end else begin
-          link_flit[0][Port] = link_flit[1][Port];
+          link_flit_driven[0][Port] = link_flit[1][Port];
         end
       end
       assign fabric_rx_flit_o[Port] = link_flit[0][Port];
 
       // Backward
-      assign link_rsp[0][Port] = rx_fabric_rsp_i[Port];
+      assign link_rsp_driven[0][Port] = rx_fabric_rsp_i[Port];
       assign box_out_rsp[0][Port] = (stage0_connect[box] && stage0_in_path[box]) ?
           link_rsp[0][Port] : IdleRsp;
       always_comb begin
         if (!stage0_connect[box]) begin
-          link_rsp[1][Port] = IdleRsp;
+          link_rsp_driven[1][Port] = IdleRsp;
         end else if (stage0_in_path[box]) begin
-          link_rsp[1][Port] = box_in_rsp[0][Port];
+          link_rsp_driven[1][Port] = box_in_rsp[0][Port];
         end else begin
-          link_rsp[1][Port] = link_rsp[0][Port];
+          link_rsp_driven[1][Port] = link_rsp[0][Port];
         end
       end
 
@@ -568,9 +582,7 @@ module uk_fabric
         inject_mcast_open_q[label];
   end
 
-  uk_fabric_status #(
-      .NumPorts(NumPorts)
-  ) u_status (
+  uk_fabric_status u_status (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .label_idle_i    (label_idle),

@@ -1,9 +1,7 @@
 // Region drain and multicast presence reduction over per-label link status.
 module uk_fabric_status
   import uk_pkg::*;
-#(
-    parameter int unsigned NumPorts = 64
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 

@@ -2,7 +2,6 @@
 module uk_fault_mgr
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned NumPairs = NumLabels * (NumLabels - 1) / 2
@@ -208,9 +207,7 @@ module uk_fault_mgr
   logic                                    table_changed;
   logic                                    table_overflow;
 
-  uk_fault_mgr_table #(
-      .NumPorts(NumPorts)
-  ) u_table (
+  uk_fault_mgr_table u_table (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .commit_i         (csr_fault_commit_i),
@@ -574,9 +571,7 @@ module uk_fault_mgr
   end
 
   // CRITERION
-  uk_fault_mgr_criterion #(
-      .NumPorts(NumPorts)
-  ) u_criterion (
+  uk_fault_mgr_criterion u_criterion (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .labels_i   (fault_all_labels_o),

@@ -2,7 +2,6 @@
 module uk_fault_mgr_criterion
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumPairs = NumLabels * (NumLabels - 1) / 2
 ) (

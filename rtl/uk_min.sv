@@ -2,7 +2,6 @@
 module uk_min
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2
 ) (
@@ -141,9 +140,7 @@ module uk_min
 
   // NETWORK INTERFACES
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
-    uk_ni_tx #(
-        .NumPorts(NumPorts)
-    ) u_ni_tx (
+    uk_ni_tx u_ni_tx (
         .clk_i                (clk_i),
         .rst_ni               (rst_sync_n),
         .port_index_i         (AddrWidth'(port)),
@@ -182,9 +179,7 @@ module uk_min
         .csr_tx_cfg_i         (csr_all_cfg)
     );
 
-    uk_ni_rx #(
-        .NumPorts(NumPorts)
-    ) u_ni_rx (
+    uk_ni_rx u_ni_rx (
         .clk_i                (clk_i),
         .rst_ni               (rst_sync_n),
         .port_index_i         (AddrWidth'(port)),
@@ -210,9 +205,7 @@ module uk_min
   end
 
   // FABRIC
-  uk_fabric #(
-      .NumPorts(NumPorts)
-  ) u_fabric (
+  uk_fabric u_fabric (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_sync_n),
       .tx_fabric_flit_i          (tx_fabric_flit),
@@ -242,9 +235,7 @@ module uk_min
   );
 
   // FAULT MANAGER
-  uk_fault_mgr #(
-      .NumPorts(NumPorts)
-  ) u_fault_mgr (
+  uk_fault_mgr u_fault_mgr (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_sync_n),
       .csr_fault_cfg_i           (csr_all_cfg),
@@ -280,9 +271,7 @@ module uk_min
   );
 
   // PARTITION CONTROL
-  uk_part_ctl #(
-      .NumPorts(NumPorts)
-  ) u_part_ctl (
+  uk_part_ctl u_part_ctl (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
       .csr_part_free_mask_i     (csr_part_free_mask),
@@ -313,9 +302,7 @@ module uk_min
   );
 
   // REGISTERS
-  uk_csr #(
-      .NumPorts(NumPorts)
-  ) u_csr (
+  uk_csr u_csr (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_sync_n),
       .accept_enable_i           (ports_open_q),

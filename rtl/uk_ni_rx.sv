@@ -2,7 +2,6 @@
 module uk_ni_rx
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
     input logic clk_i,

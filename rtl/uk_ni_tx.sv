@@ -3,7 +3,6 @@ module uk_ni_tx
   import uk_pkg::*;
   import uk_ni_tx_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2
 ) (
@@ -80,9 +79,7 @@ module uk_ni_tx
   logic                 ack_path_wait;
   logic                 own_box_active;
 
-  uk_ni_tx_path #(
-      .NumPorts(NumPorts)
-  ) u_ingress_path (
+  uk_ni_tx_path u_ingress_path (
       .source_i       (port_index_i),
       .dest_i         (tile_tx_tdest_i),
       .labels_i       (fault_tx_labels_i),
@@ -94,9 +91,7 @@ module uk_ni_tx
       .wait_o         (ingress_forward_wait)
   );
 
-  uk_ni_tx_path #(
-      .NumPorts(NumPorts)
-  ) u_ingress_reverse_path (
+  uk_ni_tx_path u_ingress_reverse_path (
       .source_i       (tile_tx_tdest_i),
       .dest_i         (port_index_i),
       .labels_i       (fault_tx_labels_i),
@@ -108,9 +103,7 @@ module uk_ni_tx
       .wait_o         (ingress_reverse_wait)
   );
 
-  uk_ni_tx_path #(
-      .NumPorts(NumPorts)
-  ) u_prep_path (
+  uk_ni_tx_path u_prep_path (
       .source_i       (port_index_i),
       .dest_i         (prep_dest),
       .labels_i       (fault_tx_labels_i),
@@ -122,9 +115,7 @@ module uk_ni_tx
       .wait_o         (prep_forward_wait)
   );
 
-  uk_ni_tx_path #(
-      .NumPorts(NumPorts)
-  ) u_prep_reverse_path (
+  uk_ni_tx_path u_prep_reverse_path (
       .source_i       (prep_dest),
       .dest_i         (port_index_i),
       .labels_i       (fault_tx_labels_i),
@@ -148,9 +139,7 @@ module uk_ni_tx
 
   // An acknowledgment goes out on the path chosen now even when none is clean, because its
   // data packet was already accepted and the source will time out on its own.
-  uk_ni_tx_path #(
-      .NumPorts(NumPorts)
-  ) u_ack_path (
+  uk_ni_tx_path u_ack_path (
       .source_i       (port_index_i),
       .dest_i         (ack_path_dest),
       .labels_i       (fault_tx_labels_i),
@@ -243,9 +232,7 @@ module uk_ni_tx
   logic       [     AddrWidth-1:0]                     mcast_report_dest;
   logic                                                mcast_report_ready;
 
-  uk_ni_tx_slots #(
-      .NumPorts(NumPorts)
-  ) u_slots (
+  uk_ni_tx_slots u_slots (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .gen_i                   (fault_tx_gen_i),
@@ -326,9 +313,7 @@ module uk_ni_tx
   logic [ SeqWidth-1:0] mcast_number;
   logic                 mcast_idle;
 
-  uk_ni_tx_mcast #(
-      .NumPorts(NumPorts)
-  ) u_mcast (
+  uk_ni_tx_mcast u_mcast (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .port_index_i           (port_index_i),
@@ -386,9 +371,7 @@ module uk_ni_tx
   logic     data_in_worm;
   logic     send_idle;
 
-  uk_ni_tx_send #(
-      .NumPorts(NumPorts)
-  ) u_send (
+  uk_ni_tx_send u_send (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .port_index_i            (port_index_i),

@@ -3,7 +3,6 @@ module uk_ni_tx_mcast
   import uk_pkg::*;
   import uk_ni_tx_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2
 ) (
@@ -235,9 +234,7 @@ module uk_ni_tx_mcast
   assign scan_member = first_set(scan_q);
   assign scan_dest   = AddrWidth'(scan_member);
 
-  uk_ni_tx_path #(
-      .NumPorts(NumPorts)
-  ) u_scan_path (
+  uk_ni_tx_path u_scan_path (
       .source_i       (port_index_i),
       .dest_i         (scan_dest),
       .labels_i       (labels_i),
@@ -249,9 +246,7 @@ module uk_ni_tx_mcast
       .wait_o         (scan_wait)
   );
 
-  uk_ni_tx_path #(
-      .NumPorts(NumPorts)
-  ) u_scan_reverse_path (
+  uk_ni_tx_path u_scan_reverse_path (
       .source_i       (scan_dest),
       .dest_i         (port_index_i),
       .labels_i       (labels_i),

@@ -3,7 +3,6 @@ module uk_ni_tx_send
   import uk_pkg::*;
   import uk_ni_tx_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
     input logic clk_i,

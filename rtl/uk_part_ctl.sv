@@ -2,7 +2,6 @@
 module uk_part_ctl
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64,
     // Consecutive quiet cycles of the held region before the switch. The fabric's drain bit
     // describes the region four and three cycles ago, so the ports must have been idle
     // since then as well.
@@ -295,9 +294,7 @@ module uk_part_ctl
   // MULTICAST TOKEN
   // A held port that is idle has no multicast to send, so it takes no grant. The region
   // therefore holds no token at the switch, and no stale grant can meet a new partition.
-  uk_part_ctl_token #(
-      .NumPorts(NumPorts)
-  ) u_token (
+  uk_part_ctl_token u_token (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .free_mask_i(part_all_free_mask_o),

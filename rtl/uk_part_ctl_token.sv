@@ -2,7 +2,6 @@
 module uk_part_ctl_token
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64,
     // Cycles that a partition's multicast presence must stay low after a release before
     // the token is granted again. It covers the fabric's presence lag (at most 4 cycles),
     // the two input stages here and a margin of 2.

@@ -2,6 +2,14 @@
 package uk_pkg;
 
   // SIZES
+  // The port count is a package constant, set at build time by UK_NUM_PORTS, and not a
+  // module parameter. The repeated units then carry no parameters, so a simulator can
+  // compile each of them once (Verilator hierarchical blocks do not reuse parameterized
+  // modules).
+`ifndef UK_NUM_PORTS
+  `define UK_NUM_PORTS 64
+`endif
+  localparam int unsigned NumPorts = `UK_NUM_PORTS;  // 8 .. 64
   localparam int unsigned AddrWidth = 6;  // header address fields, fixed for every build
   localparam int unsigned DataWidth = 32;
   localparam int unsigned NumVcs = 2;

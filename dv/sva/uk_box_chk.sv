@@ -2,14 +2,13 @@
 module uk_box_chk
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64,
-    parameter int unsigned Stage = 0,
     localparam int unsigned NumSides = 2,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
     input logic                                      clk_i,
     input logic                                      rst_ni,
+    input logic         [StageWidth-1:0]             stage_i,
     input uk_flit_t     [           1:0]             in_flit_i,
     input uk_link_rsp_t [           1:0]             in_rsp_o,
     input uk_flit_t     [           1:0]             out_flit_o,
@@ -379,25 +378,28 @@ module uk_box_chk
           flit_sent[0][VcData] == flit_sent[1][VcData]);
 
   // A broadcast head at a stage below m leaves on both outputs in the same cycle.
-  if (Stage < LogPorts) begin : g_bcast_head
-    logic [1:0] bcast_head;
+  logic [1:0] bcast_head;
 
-    for (genvar side = 0; side < NumSides; side++) begin : g_out
-      /* verilator lint_off UNUSEDSIGNAL */
-      uk_header_t head_header;
-      /* verilator lint_on UNUSEDSIGNAL */
+  for (genvar side = 0; side < NumSides; side++) begin : g_bcast_head
+    /* verilator lint_off UNUSEDSIGNAL */
+    uk_header_t head_header;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-      assign head_header = uk_header_t'(out_flit_o[side].data);
-      assign bcast_head[side] = out_flit_o[side].valid && out_flit_o[side].vc == 1'(VcData) &&
-          out_flit_o[side].head && head_header.pkt_type == PKT_DATA &&
-          head_header.bcast[Stage];
-    end
-
-    a_bcast_head_pair :
-    assert property (@(posedge clk_i) disable iff (in_reset) (|bcast_head) && $past(
-        out_dead_i
-    ) == '0 |-> out_flit_o[0] == out_flit_o[1]);
+    assign head_header = uk_header_t'(out_flit_o[side].data);
+    assign bcast_head[side] = out_flit_o[side].valid && out_flit_o[side].vc == 1'(VcData) &&
+        out_flit_o[side].head && head_header.pkt_type == PKT_DATA &&
+        32'(stage_i) < LogPorts && head_header.bcast[stage_i];
   end
+
+  a_bcast_head_pair :
+  assert property (@(posedge clk_i) disable iff (in_reset) (|bcast_head) && $past(
+      out_dead_i
+  ) == '0 |-> out_flit_o[0] == out_flit_o[1]);
+
+  // The stage is a tied constant within range
+  a_stage_constant :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      32'(stage_i) <= LogPorts && $stable(stage_i));
 
   // COVERAGE
   c_bcast_body :
@@ -421,7 +423,8 @@ module uk_box_chk
 
 endmodule
 
-bind uk_box uk_box_chk #(
-    .NumPorts(NumPorts),
-    .Stage   (Stage)
-) u_uk_box_chk (.*);
+// A hierarchical simulation build compiles this unit as a block of its own. The parent's
+// pass sees only the block's ports, so the bind is left to the block's pass.
+`ifndef UK_HIER_PARENT
+bind uk_box uk_box_chk u_uk_box_chk (.*);
+`endif

@@ -2,7 +2,6 @@
 module uk_csr_chk
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     parameter  int unsigned NumIrqs  = 8,
     localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
@@ -147,6 +146,5 @@ module uk_csr_chk
 endmodule
 
 bind uk_csr uk_csr_chk #(
-    .NumPorts(NumPorts),
     .NumIrqs (NumIrqs)
 ) u_csr_chk (.*);

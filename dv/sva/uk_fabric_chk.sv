@@ -2,7 +2,6 @@
 module uk_fabric_chk
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned StageM   = LogPorts
@@ -517,4 +516,4 @@ module uk_fabric_chk
 
 endmodule
 
-bind uk_fabric uk_fabric_chk #(.NumPorts(NumPorts)) u_fabric_chk (.*);
+bind uk_fabric uk_fabric_chk u_fabric_chk (.*);

@@ -2,7 +2,6 @@
 module uk_fault_mgr_chk
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2
 ) (
@@ -219,4 +218,4 @@ module uk_fault_mgr_chk
 
 endmodule
 
-bind uk_fault_mgr uk_fault_mgr_chk #(.NumPorts(NumPorts)) u_fault_mgr_chk (.*);
+bind uk_fault_mgr uk_fault_mgr_chk u_fault_mgr_chk (.*);

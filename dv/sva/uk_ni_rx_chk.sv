@@ -333,6 +333,9 @@ module uk_ni_rx_chk
 
 endmodule
 
+// A hierarchical simulation build compiles this unit as a block of its own. The parent's
+// pass sees only the block's ports, so the bind is left to the block's pass.
+`ifndef UK_HIER_PARENT
 // The state is an enum inside the receiver, so it is connected by name with a cast.
 bind uk_ni_rx uk_ni_rx_chk #(
     .AckQueueDepth(AckQueueDepth),
@@ -341,3 +344,4 @@ bind uk_ni_rx uk_ni_rx_chk #(
     .state_q(2'(state_q)),
     .*
 );
+`endif

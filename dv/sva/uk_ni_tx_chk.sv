@@ -333,6 +333,9 @@ module uk_ni_tx_chk
 
 endmodule
 
+// A hierarchical simulation build compiles this unit as a block of its own. The parent's
+// pass sees only the block's ports, so the bind is left to the block's pass.
+`ifndef UK_HIER_PARENT
 bind uk_ni_tx uk_ni_tx_chk u_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
@@ -391,3 +394,4 @@ bind uk_ni_tx uk_ni_tx_chk u_chk (
     .mcast_copy_head        (mcast_copy_head),
     .mcast_copy_unicast     (mcast_copy_unicast)
 );
+`endif

@@ -2,7 +2,6 @@
 module uk_part_ctl_chk
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2
 ) (
@@ -251,4 +250,4 @@ module uk_part_ctl_chk
 
 endmodule
 
-bind uk_part_ctl uk_part_ctl_chk #(.NumPorts(NumPorts)) u_part_ctl_chk (.*);
+bind uk_part_ctl uk_part_ctl_chk u_part_ctl_chk (.*);

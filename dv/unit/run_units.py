@@ -61,7 +61,7 @@ UNITS = {
         + rtl_files("uk_ni_tx.sv", "uk_ni_tx_*.sv") + [ROOT / "dv/sva/uk_ni_tx_chk.sv"],
         "toplevel": "uk_ni_tx",
         "module": "test_ni_tx",
-        "parameters": {"NumPorts": 64},
+        "parameters": {},
     },
 }
 

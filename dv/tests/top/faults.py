@@ -173,12 +173,7 @@ class Faults:
         return self.tb.link_flit(level, link)
 
     def rsp_handle(self, level, link):
-        try:
-            return self.tb.dut.u_fabric.link_rsp[level][link]
-        except AttributeError as missing:
-            from tb import TestFailure
-
-            raise TestFailure(f"fabric link signal u_fabric.link_rsp[{level}][{link}] not visible: {missing}")
+        return self.tb.link_rsp(level, link)
 
     def _start(self, handle, rewrite, cycles, name):
         if not self.tampers:

@@ -226,7 +226,7 @@ async def inject_heads(tb, worms, hold=24):
         payload = [0x0BAD_F00D ^ source]
         flits = [flit_value(header, head=True), flit_value(payload[0]),
                  flit_value(packet_crc(header, payload), tail=True)]
-        trains.append((tb.link_flit(level, source), dut.u_fabric.link_rsp[level][source], start, flits))
+        trains.append((tb.link_flit(level, source), tb.link_rsp(level, source), start, flits))
     try:
         conservation = dut.u_fabric.u_fabric_chk.credit_check_enable
     except AttributeError:

@@ -412,9 +412,16 @@ class Testbench:
     def link_flit(self, level, link):
         """Public link signal of the fabric: level i holds the stage-i output links."""
         try:
-            return self.dut.u_fabric.link_flit[level][link]
+            return self.dut.u_fabric.g_tap[level].g_link[link].tap_flit
         except AttributeError as missing:
-            raise TestFailure(f"fabric link signal u_fabric.link_flit[{level}][{link}] not visible: {missing}")
+            raise TestFailure(f"fabric link u_fabric.g_tap[{level}].g_link[{link}].tap_flit not visible: {missing}")
+
+    def link_rsp(self, level, link):
+        """Public response signal of the same link, as its sender sees it."""
+        try:
+            return self.dut.u_fabric.g_tap[level].g_link[link].tap_rsp
+        except AttributeError as missing:
+            raise TestFailure(f"fabric link u_fabric.g_tap[{level}].g_link[{link}].tap_rsp not visible: {missing}")
 
     async def force_flit(self, level, link, value, cycles=1):
         handle = self.link_flit(level, link)

@@ -118,10 +118,7 @@ async def test_firewall_drop(dut):
         flit_value(packet_crc(header, payload), tail=True),
     ]
     flit_handle = tb.link_flit(tb.config.m, source)
-    try:
-        credit_handle = dut.u_fabric.link_rsp[tb.config.m][source]
-    except AttributeError as missing:
-        raise TestFailure(f"fabric link signal u_fabric.link_rsp not visible: {missing}")
+    credit_handle = tb.link_rsp(tb.config.m, source)
 
     try:
         conservation = dut.u_fabric.u_fabric_chk.credit_check_enable

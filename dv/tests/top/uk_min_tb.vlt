@@ -1,13 +1,18 @@
 `verilator_config
 
+// Repeated units, each verilated and compiled once
+hier_block -module "uk_box"
+hier_block -module "uk_ni_tx"
+hier_block -module "uk_ni_rx"
+
 // Top-level ports, driven and read as whole vectors
 public_flat_rw -module "uk_min" -var "*"
 
-// Fabric links, forced by the fault tests
-public_flat_rw -module "uk_fabric" -var "link_flit"
-public_flat_rw -module "uk_fabric" -var "link_rsp"
-forceable -module "uk_fabric" -var "link_flit"
-forceable -module "uk_fabric" -var "link_rsp"
+// Fabric links (g_tap[level].g_link[link]), forced by the fault tests
+public_flat_rw -module "uk_fabric" -var "tap_flit"
+public_flat_rw -module "uk_fabric" -var "tap_rsp"
+forceable -module "uk_fabric" -var "tap_flit"
+forceable -module "uk_fabric" -var "tap_rsp"
 
 // Conservation check switch, cleared while a test injects flits
 public_flat_rw -module "uk_fabric_chk" -var "credit_check_enable"

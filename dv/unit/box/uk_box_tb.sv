@@ -2,7 +2,6 @@
 module uk_box_tb
   import uk_pkg::*;
 #(
-    parameter int unsigned NumPorts = 64,
     parameter int unsigned MiddleStage = 3,
     parameter int unsigned BoxIndex = 21,
     localparam int unsigned LogPorts = $clog2(NumPorts),
@@ -36,12 +35,10 @@ module uk_box_tb
     localparam int unsigned BoxStage = (config_index == 0) ? LogPorts :
         (config_index == 1) ? MiddleStage : 0;
 
-    uk_box #(
-        .NumPorts(NumPorts),
-        .Stage   (BoxStage)
-    ) u_box (
+    uk_box u_box (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
+        .stage_i           (StageWidth'(BoxStage)),
         .box_index_i       (AddrWidth'(BoxIndex)),
         .in_flit_i         (in_flit_i[config_index]),
         .in_rsp_o          (in_rsp_o[config_index]),

@@ -1,4 +1,4 @@
-"""Builds one uk_box with its bound checker in Verilator and runs the smoke tests."""
+"""Builds uk_box with its bound checker once in Verilator and runs the smoke tests at four stages."""
 
 import sys
 from pathlib import Path
@@ -19,45 +19,49 @@ SOURCES = [
 
 
 # Stage 2 carries the directed tests, stage 6 the stage-m path bit and source check, and
-# stages 0 and 5 random traffic.
-BUILDS = [
-    ("stage2", {"NumPorts": 64, "Stage": 2, "BoxIndex": 5}, "test_box_smoke"),
-    ("stage_m", {"NumPorts": 64, "Stage": 6, "BoxIndex": 21}, "test_box_stage_m"),
-    ("stage0", {"NumPorts": 64, "Stage": 0, "BoxIndex": 2}, "test_box_generic"),
-    ("stage5", {"NumPorts": 64, "Stage": 5, "BoxIndex": 6}, "test_box_generic"),
+# stages 0 and 5 random traffic. The stage and box number are ports, so one build serves all.
+RUNS = [
+    ("stage2", {"Stage": 2, "BoxIndex": 5}, "test_box_smoke"),
+    ("stage_m", {"Stage": 6, "BoxIndex": 21}, "test_box_stage_m"),
+    ("stage0", {"Stage": 0, "BoxIndex": 2}, "test_box_generic"),
+    ("stage5", {"Stage": 5, "BoxIndex": 6}, "test_box_generic"),
 ]
+BUILD_DIR = ROOT / "build" / "box_smoke"
+
+# The runner hands its own sys.path to the simulator as PYTHONPATH.
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 
-def run_build(name, parameters, module):
-    """Returns (passed, failed). A build error or a simulator that stops counts as a failure."""
-    build_dir = ROOT / "build" / "box_smoke" / name
-    results = build_dir / "results.xml"
-    results.unlink(missing_ok=True)
+def build():
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
     runner = cocotb_runner.get_runner("verilator")
-    try:
-        runner.build(
-            sources=[ROOT / source for source in SOURCES],
-            hdl_toplevel="uk_box",
-            parameters={key: value for key, value in parameters.items() if key != "BoxIndex"},
-            build_dir=build_dir,
-            build_args=["-j", "2", "--assert", "--public-flat-rw", "-Wno-fatal"],
-            always=True,
-        )
-    except (SystemExit, Exception) as error:  # noqa: BLE001
-        print(f"{name}: build failed: {error}")
-        return 0, 1
+    runner.build(
+        sources=[ROOT / source for source in SOURCES],
+        hdl_toplevel="uk_box",
+        build_dir=BUILD_DIR,
+        build_args=["-j", "2", "--assert", "--public-flat-rw", "-Wno-fatal"],
+        always=True,
+    )
+    return runner
+
+
+def run(runner, name, settings, module):
+    """Returns (passed, failed). A simulator that stops counts as a failure."""
+    test_dir = BUILD_DIR / name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    results.unlink(missing_ok=True)
     stopped = False
     try:
         runner.test(
             hdl_toplevel="uk_box",
             test_module=module,
-            test_dir=Path(__file__).resolve().parent,
-            build_dir=build_dir,
+            test_dir=test_dir,
+            build_dir=BUILD_DIR,
             results_xml=str(results),
-            extra_env={"BOX_PORTS": str(parameters["NumPorts"]),
-                       "BOX_STAGE": str(parameters["Stage"]),
-                       "BOX_INDEX": str(parameters["BoxIndex"])},
+            extra_env={"BOX_PORTS": "64",
+                       "BOX_STAGE": str(settings["Stage"]),
+                       "BOX_INDEX": str(settings["BoxIndex"])},
         )
     except (SystemExit, Exception) as error:  # noqa: BLE001
         print(f"{name}: simulator stopped: {error}")
@@ -73,11 +77,17 @@ def run_build(name, parameters, module):
 
 
 def main():
+    try:
+        runner = build()
+    except (SystemExit, Exception) as error:  # noqa: BLE001
+        print(f"build failed: {error}")
+        print("0 passed, 1 failed")
+        return 1
     passed = failed = 0
-    for name, parameters, module in BUILDS:
-        build_passed, build_failed = run_build(name, parameters, module)
-        passed += build_passed
-        failed += build_failed
+    for name, settings, module in RUNS:
+        run_passed, run_failed = run(runner, name, settings, module)
+        passed += run_passed
+        failed += run_failed
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -58,6 +58,7 @@ class Bench:
     async def reset(self, forced=0, limit=0):
         dut = self.dut
         dut.rst_ni.value = 0
+        dut.stage_i.value = int(os.environ.get("BOX_STAGE", STAGE))
         dut.box_index_i.value = int(os.environ.get("BOX_INDEX", BOX_INDEX))
         dut.in_flit_i.value = 0
         dut.out_rsp_i.value = (0b001100 << RSP_BITS) | 0b001100

@@ -43,7 +43,7 @@ def main() -> int:
     sim.build(
         sources=[ROOT / source for source in SOURCES],
         hdl_toplevel="uk_ctrl_smoke_top",
-        parameters={"NumPorts": num_ports},
+        defines={"UK_NUM_PORTS": num_ports},
         build_args=["--assert", "-Wno-UNUSEDPARAM", "--x-assign", "unique",
                     "--x-initial", "unique"],
         build_dir=build_dir,

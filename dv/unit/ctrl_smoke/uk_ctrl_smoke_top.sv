@@ -2,7 +2,6 @@
 module uk_ctrl_smoke_top
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned NumPairs = NumLabels * (NumLabels - 1) / 2
@@ -90,9 +89,7 @@ module uk_ctrl_smoke_top
   logic      [  NumPorts-1:0][1:0]           fault_csr_port_fault;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  uk_fault_mgr #(
-      .NumPorts(NumPorts)
-  ) u_fault_mgr (
+  uk_fault_mgr u_fault_mgr (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
       .csr_fault_cfg_i             (csr_all_cfg_o),
@@ -127,9 +124,7 @@ module uk_ctrl_smoke_top
       .fault_csr_port_fault_o      (fault_csr_port_fault)
   );
 
-  uk_part_ctl #(
-      .NumPorts(NumPorts)
-  ) u_part_ctl (
+  uk_part_ctl u_part_ctl (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
       .csr_part_free_mask_i       (csr_part_free_mask),
@@ -159,9 +154,7 @@ module uk_ctrl_smoke_top
       .rx_part_mcast_present_i    (rx_part_mcast_present_i)
   );
 
-  uk_csr #(
-      .NumPorts(NumPorts)
-  ) u_csr (
+  uk_csr u_csr (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
       .accept_enable_i             (accept_enable_i),

@@ -5,15 +5,14 @@ from pathlib import Path
 from xml.etree import ElementTree
 
 from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.runner import get_runner
-
-cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv"))
 
-# The flat 64-port fabric build did not finish its C++ within 20 minutes, so this bench
-# still runs at 8 ports until the build is cut down (a listed known issue).
-FABRIC_PORTS = 8
+import verilator_hier  # noqa: E402
+
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = 2
+FABRIC_PORTS = 64
 SOURCES = [
     "rtl/uk_pkg.sv",
     "rtl/uk_fifo.sv",
@@ -36,17 +35,17 @@ def main():
         print(f"cannot build, missing {', '.join(missing)}")
         print("0 passed, 1 failed")
         return 1
-    runner = get_runner("verilator")
+    runner = verilator_hier.HierarchicalVerilator()
+    runner.make_options = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
     runner.build(
         sources=[cocotb_runner.VerilatorControlFile(Path(__file__).with_name("uk_fabric_smoke.vlt"))]
         + [ROOT / source for source in SOURCES],
         hdl_toplevel="uk_fabric",
-        parameters={"NumPorts": FABRIC_PORTS},
+        defines={"UK_NUM_PORTS": FABRIC_PORTS},
         build_dir=build_dir,
-        # The tests spend their time in Python, so the C++ is compiled at -O1, which
-        # follows and overrides the default -Os.
-        build_args=["-j", "2", "--assert", "-Wno-fatal", "--x-assign", "unique",
-                    "--x-initial", "unique", "-CFLAGS", "-O1"],
+        # The boxes are one hierarchical block, compiled once.
+        build_args=["--assert", "-Wno-fatal", "--x-assign", "unique",
+                    "--x-initial", "unique"] + verilator_hier.ARGUMENTS,
         always=True,
     )
     results = build_dir / "results.xml"

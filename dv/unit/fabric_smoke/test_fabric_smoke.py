@@ -511,9 +511,9 @@ async def forced_link_reaches_firewall(dut):
     # to destination 2, which needs the stage-1 exchange.
     flit = make_flit(VC_DATA, 1, 1, 0, header(2, 0))
     await FallingEdge(dut.clk_i)
-    dut.link_flit[2][0].value = Force(flit)
+    dut.g_tap[2].g_link[0].tap_flit.value = Force(flit)
     await FallingEdge(dut.clk_i)
-    dut.link_flit[2][0].value = Release()
+    dut.g_tap[2].g_link[0].tap_flit.value = Release()
     pulses = 0
     for _ in range(10):
         await RisingEdge(dut.clk_i)
@@ -896,9 +896,9 @@ async def overflow_event_on_full_fifo(dut):
     # Port 0 stalls, so the worm fills every data FIFO on its path. Stage-2 output link 0
     # feeds input 0 of stage-1 box 0.
     await FallingEdge(dut.clk_i)
-    dut.link_flit[2][0].value = Force(make_flit(VC_DATA, 0, 0, 0, 0x5A5A5A5A))
+    dut.g_tap[2].g_link[0].tap_flit.value = Force(make_flit(VC_DATA, 0, 0, 0, 0x5A5A5A5A))
     await FallingEdge(dut.clk_i)
-    dut.link_flit[2][0].value = Release()
+    dut.g_tap[2].g_link[0].tap_flit.value = Release()
     events = []
     statuses = []
     for _ in range(6):

@@ -32,7 +32,7 @@ def main():
     runner.build(
         sources=[ROOT / source for source in SOURCES],
         hdl_toplevel="uk_fault_mgr",
-        parameters={"NumPorts": 64},
+        defines={"UK_NUM_PORTS": 64},
         build_dir=build_dir,
         build_args=["-j", "2", "--assert", "-Wno-fatal", "--x-assign", "unique",
                     "--x-initial", "unique"],

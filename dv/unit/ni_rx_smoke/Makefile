@@ -16,7 +16,7 @@ VERILOG_SOURCES = $(REPO)/rtl/uk_pkg.sv \
                   $(REPO)/rtl/uk_ni_rx.sv \
                   $(REPO)/dv/sva/uk_ni_rx_chk.sv
 
-EXTRA_ARGS += --assert --x-assign unique --x-initial unique -GNumPorts=$(NI_RX_PORTS) -j 2
+EXTRA_ARGS += --assert --x-assign unique --x-initial unique +define+UK_NUM_PORTS=$(NI_RX_PORTS) -j 2
 EXTRA_ARGS += -Wno-fatal -Wno-lint -Wno-style
 PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7
 

@@ -31,7 +31,7 @@ def main():
     runner.build(
         sources=[ROOT / source for source in SOURCES],
         hdl_toplevel="uk_ni_tx",
-        parameters={"NumPorts": int(ports)},
+        defines={"UK_NUM_PORTS": int(ports)},
         build_dir=build_dir,
         build_args=["-j", "2", "--assert", "--public-flat-rw", "--x-assign", "unique",
                     "--x-initial", "unique", "-Wno-fatal"],
