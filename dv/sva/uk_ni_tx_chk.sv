@@ -371,6 +371,9 @@ module uk_ni_tx_chk
 
 endmodule
 
+// A hierarchical simulation build compiles this unit as a block of its own. The parent's
+// pass sees only the block's ports, so the bind is left to the block's pass.
+`ifndef UK_HIER_PARENT
 bind uk_ni_tx uk_ni_tx_chk u_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
@@ -432,3 +435,4 @@ bind uk_ni_tx uk_ni_tx_chk u_chk (
     .slot_expire_valid      (u_slots.expire_valid),
     .slot_expire_slot       (u_slots.expire_slot)
 );
+`endif
