@@ -30,9 +30,16 @@ setup:
 # LINT
 lint: lint-verilator lint-slang
 
+# Verilator lints the whole block at 8 ports and every unit on its own at 64. The whole
+# block at 64 ports took about 260 s on one thread, 140 s of it in the fabric's 224
+# inlined boxes, and the 64-port connections between units are checked by slang below.
+LINT_UNITS := uk_box uk_ni_tx uk_ni_rx uk_fault_mgr uk_part_ctl uk_csr
+
 lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM +define+UK_NUM_PORTS=$(NUM_PORTS) --top-module uk_min $(RTL_FILES)
 	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM +define+UK_NUM_PORTS=8 --top-module uk_min $(RTL_FILES)
+	for unit in $(LINT_UNITS); do \
+	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM +define+UK_NUM_PORTS=$(NUM_PORTS) --top-module $$unit $(RTL_FILES) || exit 1; \
+	done
 
 # slang waivers, each for a pattern the RTL uses on purpose:
 #   unused              package items are shared by units that each use only some

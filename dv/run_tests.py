@@ -23,9 +23,11 @@ CONTROL_FILE = TEST_DIR / "uk_min_tb.vlt"
 TOP = "uk_min"
 SIM_SEED = 1
 
-# The top-level build takes every core unless UK_BUILD_JOBS limits it (shared machines).
-BUILD_JOBS = int(os.environ.get("UK_BUILD_JOBS", os.cpu_count() or 2))
-TEST_JOBS = int(os.environ.get("UK_TEST_JOBS", os.cpu_count() or 2))
+# The top-level build takes every core this process may run on (taskset limits them, like
+# nproc) unless UK_BUILD_JOBS limits it (shared machines).
+CORES = len(os.sched_getaffinity(0))
+BUILD_JOBS = int(os.environ.get("UK_BUILD_JOBS", CORES))
+TEST_JOBS = int(os.environ.get("UK_TEST_JOBS", CORES))
 
 # On an 8-port build -O1 took about three times the compile time of -O0 and ran about
 # seven times faster. Constructors and initial values run once, so they stay at -O0.

@@ -83,7 +83,7 @@ def run_one(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="only rows of these units")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
