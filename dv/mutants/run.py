@@ -30,7 +30,7 @@ SMOKE = {
 
 
 def command_for(test):
-    kind, name = test.split(":", 1)
+    kind, name = test.split(":")[:2]
     if kind == "unit":
         return [sys.executable, "dv/unit/run_units.py", name]
     if kind == "smoke":
@@ -57,8 +57,13 @@ def run_one(row, timeout):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    # A third field names the test of the bench that kills the row; only that test runs.
+    selected = row["test"].split(":")[2:]
+    environment = dict(os.environ)
+    if selected:
+        environment["COCOTB_TEST_FILTER"] = rf"\.{selected[0]}$"
     try:
-        result = subprocess.run(command_for(row["test"]), cwd=copy,
+        result = subprocess.run(command_for(row["test"]), cwd=copy, env=environment,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout (no kill)"
@@ -74,6 +79,8 @@ def run_one(row, timeout):
     if not failures:
         return row["id"], "no result (no kill)"
     if failures[0] > 0:
+        if selected and not re.search(rf"\.{re.escape(selected[0])} failed", output):
+            return row["id"], "no result (no kill)"
         return row["id"], "killed"
     if result.returncode == 0:
         return row["id"], "survived"
