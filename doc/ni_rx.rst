@@ -64,7 +64,10 @@ outcome decides the rest of the worm.
 
 A unicast number (the low ``UniSeqWidth`` bits of ``seq``) is accepted when it equals the
 expected number of its source, or when the resync flag is set and it is not a duplicate.
-It is a duplicate when it lies 1 to 4 behind the expected number. A multicast number is a
+It is a duplicate when it lies 1 to 4 behind the expected number. A unicast-space copy of
+a multicast carries the copy mark (the top ``seq`` bit) and leaves the egress with
+``tuser[1]`` set. For order and duplicates it is a unicast, and multicast presence follows
+the space bit only. A multicast number is a
 duplicate when it equals the last accepted multicast number of its source and that number
 is valid. Every other multicast number is accepted.
 

@@ -205,8 +205,10 @@ generation and a newly chosen path, and the CRC is recomputed.
 * A single-bit buffer error is corrected. A double-bit error ends the worm with an aborted
   tail, drops the packet and reports code 6.
 * When the pair has become unreachable at resend time, the packet is dropped with code 5.
-* With a nonzero retry limit, an expiry after that many resends drops the packet with
-  code 4.
+* With a nonzero retry limit, an expiry after that many expiries of the packet's own
+  timer drops the packet with code 4. Resends made while the packet is not the oldest to
+  its destination, after an older packet is dropped, or at a generation bump do not
+  count, so a packet that becomes the oldest starts with the whole limit.
 
 After a drop, only the oldest packet left to that destination gets the resync flag, for
 all its later sends. A younger packet with the flag could be accepted ahead of it, and the
@@ -254,8 +256,9 @@ Given-up members
 A member given up (no path, or pending when the whole multicast is dropped) may or may not
 hold the number, so its mirror is no longer trusted. We keep one flag per port for this.
 The next multicast that includes a flagged member sends no tree. Every member then gets a
-copy, and a flagged member's copy goes in the unicast space with the resync flag and the
-next unicast number of that port. It is retired by the unicast acknowledgment of that
+copy, and a flagged member's copy goes in the unicast space with the resync flag, the
+next unicast number of that port and the copy mark (header bit 8, the top ``seq`` bit,
+which unicast numbers never use), so the receiver still flags it as multicast. It is retired by the unicast acknowledgment of that
 number, which also advances the number and clears the mirror and the flag. A unicast
 acknowledgment that frees a slot of that port clears the flag too. A flagged member
 given up again after its unicast copy went out leaves the number used, and the next
