@@ -26,6 +26,8 @@ SMOKE = {
     "fabric": [sys.executable, "dv/unit/fabric_smoke/run_smoke.py"],
     "ctrl": [sys.executable, "dv/unit/ctrl_smoke/run.py", "64"],
     "ni_rx": ["make", "--no-print-directory", "-C", "dv/unit/ni_rx_smoke"],
+    "fault": [sys.executable, "dv/unit/fault_smoke/run_smoke.py"],
+    "part": [sys.executable, "dv/unit/part_smoke/run_smoke.py"],
 }
 
 
@@ -83,6 +85,7 @@ def run_one(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="only rows of these units")
+    parser.add_argument("--only", action="append", help="only these rows, by id")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
@@ -91,6 +94,8 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t"))
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only]
     waived = set()
     if WAIVED.exists():
         waived = {line.split("\t")[0] for line in WAIVED.read_text().splitlines()[1:] if line}
