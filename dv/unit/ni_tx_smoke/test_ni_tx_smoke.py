@@ -1572,3 +1572,87 @@ async def random_box_switching(dut):
                   len(bench.worms[0]), secondary, bumps, bench.cycle)
     assert secondary and bumps >= 10
     bench.check_errors()
+
+
+# A PAIR CUT BY A SECOND LABEL UNDER TRAFFIC
+async def wait_for(bench, condition, limit=400):
+    for _ in range(limit):
+        if condition():
+            return
+        await bench.wait(1)
+    raise AssertionError("cycle watchdog: condition not reached")
+
+
+def cut_pair_labels(dest):
+    """A label on the primary path of PORT to dest, then one on its secondary path."""
+    first = (1, 0, 4, path_links(PORT, dest, False)[4])
+    second = (1, 0, 2, path_links(PORT, dest, True)[2])
+    return first, second
+
+
+@cocotb.test()
+async def cut_with_worm_on_link(dut):
+    """Second label while one packet is acknowledged, one outstanding, one on the link and
+    one queued: each unacknowledged packet is reported dropped, the queued one refused."""
+    random.seed(40)
+    bench = Bench(dut)
+    await bench.start()
+    dest = 36
+    box = 1 << (PORT >> 1)
+    first, second = cut_pair_labels(dest)
+    assert pair_state(PORT, dest, [first], box, box, 0) == ("send", 1)
+    assert pair_state(PORT, dest, [first, second], box, box, 0) == ("refuse", None)
+    bench.set_stages(stagem_enable=box)
+    bench.set_labels([first])
+    bench.drain_probability = 0.25
+    for count in (3, 4, 16, 2):
+        bench.send(dest, random_words(count))
+    await wait_for(bench, lambda: len(bench.worms[0]) == 2 and bench.open_worm[0] is not None)
+    bench.ack(dest, 0)
+    await bench.wait(4)
+    assert bench.open_worm[0] is not None, "third worm ended before the label"
+    bench.set_labels([first, second])
+    dut.fault_tx_gen_i.value = 1
+    bump = bench.cycle
+    # the acknowledgment of the second packet comes back in the old generation
+    bench.ack(dest, 1, gen=0)
+    bench.drain_probability = 1.0
+    await bench.wait(200)
+    codes = sorted(code for _, code, _ in bench.status)
+    assert codes == [STATUS_UNREACHABLE, 5, 5], bench.status
+    assert all(status_dest == dest for _, _, status_dest in bench.status), bench.status
+    late_heads = [head for worm, head in data_heads(bench) if worm["start"] > bump]
+    assert not late_heads, f"data heads after the cut: {late_heads}"
+    assert int(dut.tx_part_idle_o.value) == 1
+    bench.check_errors()
+
+
+@cocotb.test()
+async def cut_with_resend_on_link(dut):
+    """Second label while a resend worm is on the link: both outstanding packets are
+    reported dropped once, and nothing is sent again."""
+    random.seed(41)
+    bench = Bench(dut)
+    await bench.start()
+    dest = 36
+    box = 1 << (PORT >> 1)
+    first, second = cut_pair_labels(dest)
+    bench.set_stages(stagem_enable=box)
+    bench.set_labels([first])
+    bench.set_cfg(timeout=60)
+    for count in (16, 5):
+        bench.send(dest, random_words(count))
+    await wait_for(bench, lambda: len(bench.worms[0]) == 2)
+    bench.drain_probability = 0.25
+    await wait_for(bench, lambda: bench.open_worm[0] is not None and
+                   header_fields(bench.open_worm[0]["flits"][0]["data"])["retransmit"] == 1)
+    bench.set_labels([first, second])
+    dut.fault_tx_gen_i.value = 1
+    bump = bench.cycle
+    bench.drain_probability = 1.0
+    await bench.wait(300)
+    assert [(code, status_dest) for _, code, status_dest in bench.status] == [(5, dest)] * 2, bench.status
+    late_heads = [head for worm, head in data_heads(bench) if worm["start"] > bump]
+    assert not late_heads, f"data heads after the cut: {late_heads}"
+    assert int(dut.tx_part_idle_o.value) == 1
+    bench.check_errors()
