@@ -331,3 +331,6 @@ above.
      - reset with step one out clears tables, counters and outputs
    * - ``test_switch_timeout``
      - a switch that never reports done is passed after the bound, in both steps
+   * - ``test_automatic_label_fails_criterion``
+     - an automatic label that fails the criterion with a software label goes out with one
+       bump in a single step two, and its criterion bit follows

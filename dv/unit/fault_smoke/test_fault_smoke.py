@@ -739,3 +739,42 @@ async def test_switch_timeout(dut):
     await bench.settle(2 * SWITCH_BOUND + 600)
     check_published(bench, model_config([Label(3, 30), Label(4, 12)]), gens=[2] * NUM_PORTS)
     bench.switch_hold = False
+
+
+@cocotb.test()
+async def test_automatic_label_fails_criterion(dut):
+    """An automatic label beside a software label fails the criterion: the label and one
+    bump of every port go out together, the criterion bit follows, and the dead marks are
+    the two labels' links."""
+    bench = Bench(dut)
+    await bench.start(threshold=4)
+    software = Label(4, 0b010100)
+    automatic = Label(2, 0b010101)
+    bench.sw_labels[0] = software
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, model_config([software]), gens=[1] * NUM_PORTS)
+    assert value(dut.fault_csr_criterion_fail_o) == 0
+
+    changes = []
+
+    async def watch():
+        previous = None
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            now = (tuple(bench.labels()), tuple(bench.gens()))
+            if previous is not None and now != previous:
+                changes.append(now)
+            previous = now
+
+    watcher = cocotb.start_soon(watch())
+    await bench.burst([(2, automatic.link)], 4)
+    await bench.settle()
+    watcher.cancel()
+    expected = model_config([software, automatic])
+    check_published(bench, expected, gens=[2] * NUM_PORTS)
+    assert criterion_fail_bits(expected.labels, M) != 0
+    assert value(dut.fault_csr_criterion_fail_o) == criterion_fail_bits(expected.labels, M)
+    assert len(changes) == 1, f"{len(changes)} publications: {changes}"
+    assert bench.dead() == expected_dead(expected.labels)
