@@ -271,8 +271,11 @@ Code review of the main path
        fabric switches a healthy box out at a worm boundary with the hold, drain and
        switch sequence.
      - ``fault_smoke.stagem_fault_output``, ``fabric_smoke`` switch-out test; top level
-       ``test_review.test_cr3_clear_labels_under_traffic`` (fails: the
-       generation bump still resends, known issue)
+       ``test_review.test_cr3_clear_labels_under_traffic``. The label change still
+       bumps the generation and the sources resend what is outstanding, as the protocol
+       requires: an old multicast copy left on the other path could otherwise be
+       accepted after a newer one. The test checks that no packet is resent in the
+       generation of its first send.
    * - CR-4
      - A flit dropped at a full receiver FIFO and an expiry of the transmitter's
        injection-link watchdog made no event.

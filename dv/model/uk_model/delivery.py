@@ -185,13 +185,20 @@ class Scoreboard:
         return count
 
     def _reportable(self, source, dest, code):
+        """The oldest record of the pair that the report may end, preferring one that is still
+        waiting for its delivery at dest over one already delivered there (whose
+        acknowledgment the source may have lost)."""
+        delivered = None
         for record in self.records:
             packet = record.packet
             if packet.source != source or record.reported or code not in record.status_allowed:
                 continue
             if packet.dest == dest or dest in record.outcome.delivery:
-                return record
-        return None
+                if record in self.pending.get((source, dest), ()):
+                    return record
+                if delivered is None:
+                    delivered = record
+        return delivered
 
     def _end_by_report(self, record, code, cycle):
         record.reported = code

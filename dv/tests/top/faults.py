@@ -372,7 +372,7 @@ class LinkCounter:
             self.heads += 1
             self.headers.append((cycle, key, header))
             if header.retransmit:
-                self.resent.append((cycle, key, header.source, header.dest))
+                self.resent.append((cycle, key, header.source, header.dest, header.seq, header.gen))
         if is_poisoned_tail(value) and not bit(value, FLIT_VC):
             self.aborted.append((cycle, key))
 

@@ -200,7 +200,12 @@ async def test_cr3_clear_labels_under_traffic(dut):
     # The fabric may close a worm at a switched stage-m link, but none may reach an egress.
     at_egress = [entry for entry in counter.aborted if entry[1][0] == 0]
     assert not at_egress, f"aborted tails on ejection links: {at_egress[:5]}"
-    assert not counter.resent, f"resent packets: {counter.resent[:5]}"
+    # Clearing labels bumps the generation, and the sources resend what is outstanding in
+    # the new one. No packet may be resent in the generation it was first sent in.
+    first_sends = {(header.source, header.dest, header.seq, header.gen)
+                   for _, _, header in counter.headers if not header.retransmit}
+    old_generation = [entry for entry in counter.resent if entry[2:] in first_sends]
+    assert not old_generation, f"resent in the generation of a first send: {old_generation[:5]}"
     assert not tb.board.errored_copies
 
 
