@@ -73,6 +73,14 @@ def run_one(row, timeout):
     output = result.stdout + result.stderr
     if "BUILD FAILED" in output or "build failed" in output:
         return row["id"], "build error (no kill)"
+    # With one named test the verdict is that test's own; the bench counts the tests it
+    # did not run as failures.
+    if selected:
+        if re.search(rf"\.{re.escape(selected[0])} failed", output):
+            return row["id"], "killed"
+        if re.search(rf"\.{re.escape(selected[0])} passed", output):
+            return row["id"], "survived"
+        return row["id"], "no result (no kill)"
     # The verdict comes from the test's own failure count; a run without one is no kill.
     counts = re.findall(r"^(\d+) passed, (\d+) failed", output, re.MULTILINE)
     failures = [int(bad) for _, bad in counts[-1:]]
@@ -81,8 +89,6 @@ def run_one(row, timeout):
     if not failures:
         return row["id"], "no result (no kill)"
     if failures[0] > 0:
-        if selected and not re.search(rf"\.{re.escape(selected[0])} failed", output):
-            return row["id"], "no result (no kill)"
         return row["id"], "killed"
     if result.returncode == 0:
         return row["id"], "survived"
