@@ -16,14 +16,18 @@ module uk_csr_event_record
 );
 
   localparam int unsigned NumLevels = LogPorts + 1;
-  localparam int unsigned GroupSize = 8;
-  localparam int unsigned NumGroups = (NumInputs + GroupSize - 1) / GroupSize;
+  localparam int unsigned TreeDepth = InputWidth;
+  localparam int unsigned PopWidth = InputWidth + 1;  // events of one stage, 0 to NumInputs
+  localparam int unsigned LevelWidth = $clog2(NumLevels);
+  localparam int unsigned TotalWidth = PopWidth + LevelWidth;  // events of every stage
   localparam int unsigned CountWidth = 4;
   localparam int unsigned SumWidth = 5;  // saturates at 16 events
   localparam logic [SumWidth-1:0] SumLimit = SumWidth'(16);
 
   // PER-STAGE ENCODE
   // The lowest box input of each stage is kept, with the stage's event count saturated.
+  // The count is an adder tree with one saturation at its root, because a chain of
+  // saturating adders from the input port missed the clock at the slow corner.
   logic [NumLevels-1:0]                 level_any_q;
   logic [NumLevels-1:0][InputWidth-1:0] level_first_q;
   logic [NumLevels-1:0][  SumWidth-1:0] level_count_q;
@@ -37,7 +41,7 @@ module uk_csr_event_record
       for (int unsigned level = 0; level < NumLevels; level++) begin
         level_any_q[level]   <= |event_i[level];
         level_first_q[level] <= lowest_set(NumInputs'(event_i[level]));
-        level_count_q[level] <= saturating_count(NumInputs'(event_i[level]));
+        level_count_q[level] <= saturate_sum(TotalWidth'(population(NumInputs'(event_i[level]))));
       end
     end
   end
@@ -61,10 +65,7 @@ module uk_csr_event_record
       end
       found = found || level_any_q[level];
     end
-    event_total = '0;
-    for (int unsigned level = 0; level < NumLevels; level++) begin
-      event_total = saturating_add(event_total, level_count_q[level]);
-    end
+    event_total = saturate_sum(level_sum(level_count_q));
   end
 
   logic                  record_valid_q;
@@ -123,28 +124,32 @@ module uk_csr_event_record
     return index;
   endfunction
 
-  // Counted in groups of eight and then summed, to keep the adder chain short.
-  function automatic logic [SumWidth-1:0] saturating_count(input logic [NumInputs-1:0] bits);
-    logic [SumWidth-1:0] total;
-    logic [3:0] group_sum;
-    total = '0;
-    for (int unsigned group = 0; group < NumGroups; group++) begin
-      group_sum = '0;
-      for (int unsigned offset = 0; offset < GroupSize; offset++) begin
-        if (group * GroupSize + offset < NumInputs) begin
-          group_sum = group_sum + 4'(bits[group*GroupSize+offset]);
-        end
+  function automatic logic [PopWidth-1:0] population(input logic [NumInputs-1:0] bits);
+    logic [TreeDepth:0][NumInputs-1:0][PopWidth-1:0] node;
+    node = '0;
+    for (int unsigned position = 0; position < NumInputs; position++) begin
+      node[0][position] = PopWidth'(bits[position]);
+    end
+    for (int unsigned depth = 1; depth <= TreeDepth; depth++) begin
+      for (int unsigned position = 0; position < (NumInputs >> depth); position++) begin
+        node[depth][position] = node[depth-1][2*position] + node[depth-1][2*position+1];
       end
-      total = saturating_add(total, SumWidth'(group_sum));
+    end
+    return node[TreeDepth][0];
+  endfunction
+
+  function automatic logic [TotalWidth-1:0] level_sum(
+      input logic [NumLevels-1:0][SumWidth-1:0] counts);
+    logic [TotalWidth-1:0] total;
+    total = '0;
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      total = total + TotalWidth'(counts[level]);
     end
     return total;
   endfunction
 
-  function automatic logic [SumWidth-1:0] saturating_add(input logic [SumWidth-1:0] first,
-                                                         input logic [SumWidth-1:0] second);
-    logic [SumWidth:0] sum;
-    sum = {1'b0, first} + {1'b0, second};
-    return (sum > {1'b0, SumLimit}) ? SumLimit : sum[SumWidth-1:0];
+  function automatic logic [SumWidth-1:0] saturate_sum(input logic [TotalWidth-1:0] value);
+    return (value > TotalWidth'(SumLimit)) ? SumLimit : value[SumWidth-1:0];
   endfunction
 
   function automatic logic [CountWidth-1:0] saturate_count(input logic [SumWidth-1:0] value);

@@ -1230,3 +1230,113 @@ async def test_fifo_overflow_record(dut):
     assert await bench.read(OVERFLOW_EVENT) == 0
     assert await bench.read(IRQ_STATUS) == IRQ_FIFO_OVERFLOW
     assert await bench.read(FIREWALL_EVENT) == 0
+
+
+class RecordModel:
+    """FIREWALL_EVENT or OVERFLOW_EVENT: first event after a read, later ones counted."""
+
+    def __init__(self):
+        self.record = None  # (stage, box input, later events)
+
+    def take(self, events):
+        if not events:
+            return
+        if self.record is None:
+            stage, box_input = min(events)
+            self.record = (stage, box_input, min(15, len(events) - 1))
+        else:
+            stage, box_input, count = self.record
+            self.record = (stage, box_input, min(15, count + len(events)))
+
+    def word(self):
+        if self.record is None:
+            return 0
+        stage, box_input, count = self.record
+        return (1 << 31) | (stage << 16) | ((box_input >> 1) << 8) | ((box_input & 1) << 4) | count
+
+
+def random_box_events(rng, mode):
+    """Box inputs (stage, input) reporting in one cycle, in one of several densities."""
+    inputs = 2 * NUM_BOXES
+    events = []
+    for stage in range(LOG_PORTS + 1):
+        if mode == "sparse" and rng.random() < 0.08:
+            events.append((stage, rng.randrange(inputs)))
+        elif mode == "dense" and rng.random() < 0.5:
+            density = rng.random()
+            events += [(stage, box_input) for box_input in range(inputs) if rng.random() < density]
+        elif mode == "full":
+            events += [(stage, box_input) for box_input in range(inputs)]
+    return sorted(set(events))
+
+
+@cocotb.test()
+async def test_event_records_random(dut):
+    """Random box events of every density against the record model, with clearing reads in traffic."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(29)
+    width = 2 * NUM_BOXES
+    records = {"fabric_csr_firewall_i": (FIREWALL_EVENT, RecordModel()),
+               "fabric_csr_overflow_i": (OVERFLOW_EVENT, RecordModel())}
+    # Events driven in one cycle reach the record at the second edge after it, and a read
+    # clears at the edge that ends its access phase, ahead of the events of that edge.
+    driven = []  # per cycle: {signal: events}
+    read_phase = None  # (register, model, cycle of the setup phase)
+    clears = {}  # edge -> model
+    seen = set()  # empty, counting and saturated records read
+    mode = "quiet"
+    for cycle in range(3000):
+        if cycle % 40 == 0:
+            mode = rng.choice(["quiet", "sparse", "sparse", "dense", "full"])
+        current = {}
+        for name in records:
+            events = random_box_events(rng, mode) if mode != "quiet" else []
+            getattr(dut, name).value = sum(1 << (stage * width + box_input)
+                                           for stage, box_input in events)
+            current[name] = events
+        driven.append(current)
+
+        # APB master: a read of one of the two records about every 15 cycles
+        if read_phase is None and rng.random() < 0.07:
+            name = rng.choice(list(records))
+            read_phase = (name, cycle)
+            dut.apb_psel_i.value = 1
+            dut.apb_penable_i.value = 0
+            dut.apb_pwrite_i.value = 0
+            dut.apb_paddr_i.value = records[name][0]
+            dut.apb_pprot_i.value = 1
+        elif read_phase is not None and read_phase[1] == cycle - 1:
+            dut.apb_penable_i.value = 1
+        elif read_phase is not None:
+            dut.apb_psel_i.value = 0
+            dut.apb_penable_i.value = 0
+            read_phase = None
+
+        # Model state after this cycle's opening edge: clear first, then the events
+        # driven two cycles back.
+        for name, (_, model) in records.items():
+            if clears.get(cycle) is model:
+                model.record = None
+            if cycle >= 2:
+                model.take(driven[cycle - 2][name])
+
+        if read_phase is not None and read_phase[1] == cycle - 1:
+            await ReadOnly()
+            name = read_phase[0]
+            address, model = records[name]
+            assert not get(dut.apb_pslverr_o)
+            value = get(dut.apb_prdata_o)
+            assert value == model.word(), \
+                f"cycle {cycle}: {address:#05x} read {value:#x}, model {model.word():#x}"
+            clears[cycle + 1] = model
+            if model.record is None:
+                seen.add("empty")
+            else:
+                seen.add("saturated" if model.record[2] == 15 else "counting")
+        await RisingEdge(dut.clk_i)
+    for name in records:
+        getattr(dut, name).value = 0
+    dut.apb_psel_i.value = 0
+    dut.apb_penable_i.value = 0
+    assert seen == {"empty", "counting", "saturated"}, f"records read: {seen}"
