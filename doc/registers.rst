@@ -129,7 +129,7 @@ named beside it.
    * - 0x074
      - ``IRQ_ENABLE``
      - RW
-     - [7:0] same bits as ``IRQ_STATUS``. Reset 0.
+     - [8:0] same bits as ``IRQ_STATUS``. Reset 0.
    * - 0x078
      - ``FIREWALL_EVENT``
      - RC
@@ -151,6 +151,15 @@ named beside it.
      - ``LINK_EVENT_PORTS_HI``
      - RO
      - bit p - 32 is set while ``LINK_EVENT[p]`` is nonzero, ports 32 to 63. Reset 0.
+   * - 0x0D8
+     - ``PORT_FAULT_LO``
+     - RO
+     - bit p is set while the injection or ejection link of port p is counted at the
+       error threshold, ports 0 to 31. Reset 0.
+   * - 0x0DC
+     - ``PORT_FAULT_HI``
+     - RO
+     - the same for ports 32 to 63, in bit p - 32. Reset 0.
    * - 0x0E0
      - ``WATCHDOG_LIMIT_ACTIVE``
      - RO
@@ -217,6 +226,9 @@ the box and port bits above the last box or port read as 0.
      - an injection or ejection link event on any port (the events of ``LINK_EVENT``)
    * - 7
      - a flit dropped at a full box FIFO (the event that ``OVERFLOW_EVENT`` records)
+   * - 8
+     - a port link whose error count reaches the threshold (a bit of ``PORT_FAULT_LO`` or
+       ``PORT_FAULT_HI`` rising)
 
 ``irq_o`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` and is a level. A source sets its bit
 in the cycle after its event reaches the register block, whether or not the bit is
@@ -384,9 +396,24 @@ then the lowest box input (box in [12:8], input in bit 4), and the others are co
 injection link carries flits from the port's transmitter into the fabric and the
 ejection link carries them out to its receiver. Parity and misroute are reported by the
 receiving end of the link, watchdog by the sending end, and overflow (a flit dropped at a
-full FIFO) by the receiving end. Labels never cover these links, so these bits and
-interrupt bit 6 are how software learns of a fault on them. Events on the links inside
-the fabric go to the fault manager and appear as labels.
+full FIFO) by the receiving end. Labels never cover these links, so these bits,
+``PORT_FAULT_LO``, ``PORT_FAULT_HI`` and interrupt bits 6 and 8 are how software learns of
+a fault on them. Events on the links inside the fabric go to the fault manager and appear
+as labels.
+
+The fault manager counts the events of every injection and ejection link with the same
+leaky counter as a fabric link, against ``FAULT_THRESHOLD`` and ``LEAK_PERIOD``:
+
+- a cycle with any event on the link adds one, and the count stops at the threshold;
+- a leak tick takes one from every nonzero count, and an event in a tick cycle cancels
+  the tick for that link;
+- a threshold of 0 keeps every bit at 0.
+
+The ``PORT_FAULT`` bit of a port is set while the count of either of its links is at or
+above the threshold, so it falls at the next leak tick without a new event. Counting rising clock
+edges from the one that samples the event that brings a count to the threshold, the bit
+reads 1 and ``IRQ_STATUS`` bit 8 is set after the 3rd edge. Software finds the link and
+the kind of event in ``LINK_EVENT[p]``.
 
 Hardware updates and software writes
 ====================================

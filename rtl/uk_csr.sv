@@ -58,6 +58,7 @@ module uk_csr
     input  logic                                         fault_csr_cube0_lost_i,
     input  logic                                         fault_csr_overflow_i,
     input  logic                                         fault_csr_label_event_i,
+    input  logic      [ NumPorts-1:0][         1:0]      fault_csr_port_fault_i,
     input  logic      [   LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall_i,
     input  logic      [   LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow_i,
 
@@ -72,7 +73,7 @@ module uk_csr
 
   // REGISTER MAP
   localparam logic [DataWidth-1:0] IdValue = 32'h554B_4D31;
-  localparam int unsigned NumIrqs = 8;
+  localparam int unsigned NumIrqs = 9;
   localparam int unsigned LabelIndexWidth = $clog2(NumLabels);
   localparam int unsigned IndexWidth = (LogPorts > LabelIndexWidth) ? LogPorts : LabelIndexWidth;
 
@@ -105,6 +106,8 @@ module uk_csr
   localparam logic [ApbAddrWidth-1:0] AddrLabel = 12'h0A0;
   localparam logic [ApbAddrWidth-1:0] AddrLinkEventPortsLow = 12'h0D0;
   localparam logic [ApbAddrWidth-1:0] AddrLinkEventPortsHigh = 12'h0D4;
+  localparam logic [ApbAddrWidth-1:0] AddrPortFaultLow = 12'h0D8;
+  localparam logic [ApbAddrWidth-1:0] AddrPortFaultHigh = 12'h0DC;
   localparam logic [ApbAddrWidth-1:0] AddrWatchdogLimitActive = 12'h0E0;
   localparam logic [ApbAddrWidth-1:0] AddrRetransTimeoutActive = 12'h0E4;
   localparam logic [ApbAddrWidth-1:0] AddrRetryLimitActive = 12'h0E8;
@@ -146,6 +149,8 @@ module uk_csr
     REG_LABEL,
     REG_LINK_EVENT_PORTS_LOW,
     REG_LINK_EVENT_PORTS_HIGH,
+    REG_PORT_FAULT_LOW,
+    REG_PORT_FAULT_HIGH,
     REG_WATCHDOG_LIMIT_ACTIVE,
     REG_RETRANS_TIMEOUT_ACTIVE,
     REG_RETRY_LIMIT_ACTIVE,
@@ -157,7 +162,7 @@ module uk_csr
     REG_LINK_EVENT
   } uk_csr_reg_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     IRQ_FIREWALL,
     IRQ_LABEL,
     IRQ_OVERFLOW,
@@ -165,7 +170,8 @@ module uk_csr
     IRQ_PART_ERROR,
     IRQ_STATUS_EVENT,
     IRQ_LINK_EVENT,
-    IRQ_FIFO_OVERFLOW
+    IRQ_FIFO_OVERFLOW,
+    IRQ_PORT_FAULT
   } uk_irq_e;
 
   // ADDRESS DECODE
@@ -217,6 +223,8 @@ module uk_csr
       AddrFirewallEvent:        decode_reg = REG_FIREWALL_EVENT;
       AddrLinkEventPortsLow:    decode_reg = REG_LINK_EVENT_PORTS_LOW;
       AddrLinkEventPortsHigh:   decode_reg = REG_LINK_EVENT_PORTS_HIGH;
+      AddrPortFaultLow:         decode_reg = REG_PORT_FAULT_LOW;
+      AddrPortFaultHigh:        decode_reg = REG_PORT_FAULT_HIGH;
       AddrWatchdogLimitActive:  decode_reg = REG_WATCHDOG_LIMIT_ACTIVE;
       AddrRetransTimeoutActive: decode_reg = REG_RETRANS_TIMEOUT_ACTIVE;
       AddrRetryLimitActive:     decode_reg = REG_RETRY_LIMIT_ACTIVE;
@@ -315,7 +323,8 @@ module uk_csr
       REG_ID, REG_PARAM, REG_PART_STATUS, REG_STAGEM_ENABLE, REG_STAGE0_BYPASS,
       REG_STAGEM_ACTIVE, REG_STAGE0_ACTIVE, REG_CRITERION_FAIL, REG_FAULT_STATUS,
       REG_OVERFLOW_EVENT, REG_FIREWALL_EVENT, REG_LABEL, REG_LINK_EVENT_PORTS_LOW,
-      REG_LINK_EVENT_PORTS_HIGH, REG_WATCHDOG_LIMIT_ACTIVE, REG_RETRANS_TIMEOUT_ACTIVE,
+      REG_LINK_EVENT_PORTS_HIGH, REG_PORT_FAULT_LOW, REG_PORT_FAULT_HIGH,
+      REG_WATCHDOG_LIMIT_ACTIVE, REG_RETRANS_TIMEOUT_ACTIVE,
       REG_RETRY_LIMIT_ACTIVE, REG_FAULT_THRESHOLD_ACTIVE, REG_LEAK_PERIOD_ACTIVE,
       REG_PART_MASK_ACTIVE, REG_STATUS_COUNT:
       return 1'b1;
@@ -596,6 +605,30 @@ module uk_csr
 
   assign port_event_summary = (2 * DataWidth)'(port_event_any);
 
+  // PORT LINK FAULTS
+  // A port reads 1 while its injection or ejection link is counted at the error threshold.
+  logic [NumPorts-1:0] port_fault;
+  logic [NumPorts-1:0] port_fault_q;
+  logic [NumPorts-1:0] port_fault_rise;
+  logic [2*DataWidth-1:0] port_fault_summary;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      port_fault[port] = |fault_csr_port_fault_i[port];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_fault_q <= '0;
+    end else if (port_fault != port_fault_q) begin
+      port_fault_q <= port_fault;
+    end
+  end
+
+  assign port_fault_rise = port_fault & ~port_fault_q;
+  assign port_fault_summary = (2 * DataWidth)'(port_fault_q);
+
   // INTERRUPTS
   // A hardware event in the cycle of a write-one-to-clear keeps its bit set.
   logic [NumIrqs-1:0] irq_status_q;
@@ -613,6 +646,7 @@ module uk_csr
     irq_event[IRQ_STATUS_EVENT] = |tx_csr_status_valid_i;
     irq_event[IRQ_LINK_EVENT] = link_event_any;
     irq_event[IRQ_FIFO_OVERFLOW] = |fabric_csr_overflow_i;
+    irq_event[IRQ_PORT_FAULT] = |port_fault_rise;
     irq_clear = (write_ok && (access_reg_q == REG_IRQ_STATUS)) ? write_bits[NumIrqs-1:0] : '0;
   end
 
@@ -691,6 +725,8 @@ module uk_csr
         REG_LABEL:                  apb_prdata_o = label_to_word(fault_csr_labels_i[label_index]);
         REG_LINK_EVENT_PORTS_LOW:   apb_prdata_o = port_event_summary[DataWidth-1:0];
         REG_LINK_EVENT_PORTS_HIGH:  apb_prdata_o = port_event_summary[2*DataWidth-1:DataWidth];
+        REG_PORT_FAULT_LOW:         apb_prdata_o = port_fault_summary[DataWidth-1:0];
+        REG_PORT_FAULT_HIGH:        apb_prdata_o = port_fault_summary[2*DataWidth-1:DataWidth];
         REG_WATCHDOG_LIMIT_ACTIVE:  apb_prdata_o = 32'(csr_all_cfg_o.watchdog_limit);
         REG_RETRANS_TIMEOUT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.retrans_timeout);
         REG_RETRY_LIMIT_ACTIVE:     apb_prdata_o = 32'(csr_all_cfg_o.retry_limit);

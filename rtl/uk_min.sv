@@ -122,10 +122,7 @@ module uk_min
   logic                                 fault_csr_cube0_lost;
   logic                                 fault_csr_overflow;
   logic                                 fault_csr_label_event;
-  // The register map has no field for port link faults yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumPorts-1:0][1:0]             fault_csr_port_fault;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumBoxes-1:0]                  fabric_all_stagem_active;
   logic [NumBoxes-1:0]                  fabric_all_stage0_active;
   logic                                 fabric_fault_switch_done;
@@ -355,6 +352,7 @@ module uk_min
       .fault_csr_cube0_lost_i    (fault_csr_cube0_lost),
       .fault_csr_overflow_i      (fault_csr_overflow),
       .fault_csr_label_event_i   (fault_csr_label_event),
+      .fault_csr_port_fault_i    (fault_csr_port_fault),
       .fabric_csr_firewall_i     (fabric_csr_firewall),
       .fabric_csr_overflow_i     (fabric_csr_overflow),
       .tx_csr_status_valid_i     (tx_tile_status_valid_o),

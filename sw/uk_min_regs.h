@@ -120,7 +120,8 @@
 #define UK_IRQ_STATUS_EVENT          0x00000020u
 #define UK_IRQ_LINK_EVENT            0x00000040u
 #define UK_IRQ_FIFO_OVERFLOW         0x00000080u
-#define UK_IRQ_ALL                   0x000000FFu
+#define UK_IRQ_PORT_FAULT            0x00000100u
+#define UK_IRQ_ALL                   0x000001FFu
 
 /* EVENTS, CLEARED ON READ */
 #define UK_FIREWALL_EVENT            0x078u
@@ -155,5 +156,9 @@
 /* Bit p: LINK_EVENT(p) is nonzero */
 #define UK_LINK_EVENT_PORTS_LO       0x0D0u
 #define UK_LINK_EVENT_PORTS_HI       0x0D4u
+
+/* Bit p: an injection or ejection link of port p is counted at the error threshold */
+#define UK_PORT_FAULT_LO             0x0D8u
+#define UK_PORT_FAULT_HI             0x0DCu
 
 #endif

@@ -3,7 +3,7 @@ module uk_csr_chk
   import uk_pkg::*;
 #(
     parameter  int unsigned NumPorts = 64,
-    parameter  int unsigned NumIrqs  = 8,
+    parameter  int unsigned NumIrqs  = 9,
     localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
     input logic                       clk_i,
@@ -41,7 +41,11 @@ module uk_csr_chk
     input uk_link_event_t [NumPorts-1:0] rx_csr_event_i,
     input logic           [NumPorts-1:0] port_event_any,
     input logic                          link_event_write,
-    input logic           [LogPorts-1:0] port_index
+    input logic           [LogPorts-1:0] port_index,
+
+    // PORT LINK FAULTS
+    input logic [NumPorts-1:0] port_fault,
+    input logic [NumPorts-1:0] port_fault_q
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -127,6 +131,11 @@ module uk_csr_chk
     a_clear_by_write :
     assert property ($fell(irq_status_q[irq]) |-> $past(write_ok && irq_clear[irq]));
   end
+
+  a_port_fault_irq :
+  assert property ((port_fault & ~port_fault_q) != '0 |=> irq_status_q[NumIrqs-1]);
+  a_port_fault_follows :
+  assert property (port_fault_q == $past(port_fault));
 
   a_irq_level :
   assert property (irq_o == |(irq_status_q & irq_enable_q));

@@ -59,6 +59,8 @@ SW_LABEL = 0x080
 LABEL = 0x0A0
 LINK_EVENT_PORTS_LO = 0x0D0
 LINK_EVENT_PORTS_HI = 0x0D4
+PORT_FAULT_LO = 0x0D8
+PORT_FAULT_HI = 0x0DC
 WATCHDOG_LIMIT_ACTIVE = 0x0E0
 RETRANS_TIMEOUT_ACTIVE = 0x0E4
 RETRY_LIMIT_ACTIVE = 0x0E8
@@ -68,18 +70,19 @@ PART_MASK = 0x100
 PART_MASK_ACTIVE = 0x200
 STATUS_COUNT = 0x300
 LINK_EVENT = 0x500
-IRQ_ALL = 0xFF
+IRQ_ALL = 0x1FF
 REGISTER_NAMES = [
     "ID", "PARAM", "WATCHDOG_LIMIT", "RETRANS_TIMEOUT", "RETRY_LIMIT", "FAULT_THRESHOLD",
     "LEAK_PERIOD", "CFG_COMMIT", "PART_CMD", "PART_STATUS", "PART_TIMEOUT", "FAULT_COMMIT",
     "STAGEM_FORCE", "STAGEM_BOX_FAULT", "STAGE0_BOX_FAULT", "STAGEM_ENABLE", "STAGE0_BYPASS",
     "STAGEM_ACTIVE", "STAGE0_ACTIVE", "CRITERION_FAIL", "FAULT_STATUS", "OVERFLOW_EVENT",
     "IRQ_STATUS", "IRQ_ENABLE", "FIREWALL_EVENT", "SW_LABEL", "LABEL", "LINK_EVENT_PORTS_LO",
-    "LINK_EVENT_PORTS_HI", "WATCHDOG_LIMIT_ACTIVE", "RETRANS_TIMEOUT_ACTIVE",
+    "LINK_EVENT_PORTS_HI", "PORT_FAULT_LO", "PORT_FAULT_HI", "WATCHDOG_LIMIT_ACTIVE", "RETRANS_TIMEOUT_ACTIVE",
     "RETRY_LIMIT_ACTIVE", "FAULT_THRESHOLD_ACTIVE", "LEAK_PERIOD_ACTIVE", "PART_MASK",
     "PART_MASK_ACTIVE", "STATUS_COUNT", "LINK_EVENT"]
 IRQ_LINK_EVENT = 1 << 6
 IRQ_FIFO_OVERFLOW = 1 << 7
+IRQ_PORT_FAULT = 1 << 8
 CFG_SHADOWS = [WATCHDOG_LIMIT, RETRANS_TIMEOUT, RETRY_LIMIT, FAULT_THRESHOLD, LEAK_PERIOD]
 CFG_ACTIVE = [WATCHDOG_LIMIT_ACTIVE, RETRANS_TIMEOUT_ACTIVE, RETRY_LIMIT_ACTIVE,
               FAULT_THRESHOLD_ACTIVE, LEAK_PERIOD_ACTIVE]
@@ -419,7 +422,7 @@ async def test_register_basics(dut):
     for addr, active in zip(CFG_SHADOWS, CFG_ACTIVE):
         assert await bench.read(active) == RW_RESET[addr][0], f"reset value of {active:#05x}"
     for addr in (OVERFLOW_EVENT, FIREWALL_EVENT, LINK_EVENT_PORTS_LO, LINK_EVENT_PORTS_HI,
-                 IRQ_STATUS, FAULT_STATUS, PART_STATUS):
+                 PORT_FAULT_LO, PORT_FAULT_HI, IRQ_STATUS, FAULT_STATUS, PART_STATUS):
         assert await bench.read(addr) == 0, f"reset value of {addr:#05x}"
 
     # Every field keeps its own width
@@ -461,7 +464,7 @@ async def test_register_basics(dut):
         assert error
     for addr in [ID, PARAM, PART_STATUS, STAGEM_ENABLE, CRITERION_FAIL, LABEL, FIREWALL_EVENT,
                  OVERFLOW_EVENT, PART_MASK_ACTIVE, STATUS_COUNT, LINK_EVENT_PORTS_LO,
-                 LINK_EVENT_PORTS_HI] + CFG_ACTIVE:
+                 LINK_EVENT_PORTS_HI, PORT_FAULT_LO, PORT_FAULT_HI] + CFG_ACTIVE:
         _, error = await bench.access(addr, True, 0)
         assert error, f"write to read-only {addr:#05x}"
     _, error = await bench.access(WATCHDOG_LIMIT, True, 77, privileged=False)
@@ -1340,3 +1343,123 @@ async def test_event_records_random(dut):
     dut.apb_psel_i.value = 0
     dut.apb_penable_i.value = 0
     assert seen == {"empty", "counting", "saturated"}, f"records read: {seen}"
+
+
+class PortLinkCounts:
+    """Leaky error counts of the injection and ejection links, without leak ticks."""
+
+    def __init__(self, threshold):
+        self.threshold = threshold
+        self.count = {}  # (port, side) -> count, side 0 injection and 1 ejection
+
+    def event(self, port, side):
+        key = (port, side)
+        self.count[key] = min(self.threshold, self.count.get(key, 0) + 1)
+
+    def faults(self):
+        if self.threshold == 0:
+            return 0
+        ports = {port for (port, _), count in self.count.items() if count >= self.threshold}
+        return sum(1 << port for port in ports)
+
+
+@cocotb.test()
+async def test_port_link_faults(dut):
+    """PORT_FAULT bits and interrupt bit 8 follow the port link counts of the counting rule."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(73)
+    threshold = 3
+    leak_period = 20
+    model = PortLinkCounts(threshold)
+
+    async def configure(fault_threshold, leak):
+        await bench.write(FAULT_THRESHOLD, fault_threshold)
+        await bench.write(LEAK_PERIOD, leak)
+        await bench.write(CFG_COMMIT, 1)
+
+    async def port_faults():
+        return await bench.read(PORT_FAULT_LO) | (await bench.read(PORT_FAULT_HI) << 32)
+
+    async def events(links, kinds=0b0001):
+        """One cycle with events of the given kinds on (port, side) links."""
+        tx = {port: kinds for port, side in links if side == 0}
+        rx = {port: kinds for port, side in links if side == 1}
+        dut.tx_event_i.value = event_vector(tx)
+        dut.rx_event_i.value = event_vector(rx)
+        await RisingEdge(dut.clk_i)
+        dut.tx_event_i.value = 0
+        dut.rx_event_i.value = 0
+        for port, side in links:
+            model.event(port, side)
+
+    async def reach(port, side, gap, address):
+        """Count a link up to the threshold and read address gap edges after its last event."""
+        await events([(port, side)], kinds=0b1111)  # four kinds in one cycle count once
+        for _ in range(threshold - 2):
+            await events([(port, side)])
+        await bench.cycles(6)
+        assert not (await port_faults()) >> port & 1, f"port {port} set below the threshold"
+        await events([(port, side)])
+        await bench.cycles(gap)
+        return await bench.read(address)
+
+    await configure(threshold, 0)
+    await bench.write(IRQ_ENABLE, IRQ_PORT_FAULT)
+
+    # Exact latency: the bit and the interrupt read 1 after the 3rd edge, not the 2nd.
+    ports = [5, 9, 12, 40 % NUM_PORTS]
+    value = await reach(ports[0], 0, 0, PORT_FAULT_LO)
+    assert not value >> ports[0] & 1, "port fault bit set after the 2nd edge"
+    assert (await port_faults()) == model.faults()
+    await ReadOnly()
+    assert get(dut.irq_o), "interrupt bit 8 enabled but irq_o low"
+    await RisingEdge(dut.clk_i)
+    # A bit that stays high raises no new interrupt once cleared.
+    await bench.write(IRQ_STATUS, IRQ_PORT_FAULT)
+    await bench.cycles(4)
+    assert not await bench.read(IRQ_STATUS) & IRQ_PORT_FAULT
+    value = await reach(ports[1], 1, 0, IRQ_STATUS)
+    assert not value & IRQ_PORT_FAULT, "interrupt bit 8 set after the 2nd edge"
+    assert await bench.read(IRQ_STATUS) & IRQ_PORT_FAULT
+    await bench.write(IRQ_STATUS, IRQ_PORT_FAULT)
+    value = await reach(ports[2], 1, 1, PORT_FAULT_LO)
+    assert value >> ports[2] & 1, "port fault bit not set after the 3rd edge"
+    await bench.write(IRQ_STATUS, IRQ_PORT_FAULT)
+    value = await reach(ports[3], 0, 1, IRQ_STATUS)
+    assert value & IRQ_PORT_FAULT, "interrupt bit 8 not set after the 3rd edge"
+    assert (await port_faults()) == model.faults()
+
+    # A threshold of 0 turns every bit off, and the counts show again when it is restored.
+    await configure(0, 0)
+    await bench.cycles(4)
+    assert await port_faults() == 0
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    await configure(threshold, 0)
+    await bench.cycles(4)
+    assert await port_faults() == model.faults()
+    assert await bench.read(IRQ_STATUS) & IRQ_PORT_FAULT
+
+    # The first leak tick takes every bit down, and the counts drain to 0.
+    await configure(threshold, leak_period)
+    await bench.cycles(leak_period + 4)
+    assert await port_faults() == 0, "a port fault bit outlived the leak tick"
+    await bench.cycles(threshold * leak_period)
+    await configure(threshold, 0)
+    model = PortLinkCounts(threshold)
+    await events([(ports[0], 0)])
+    await bench.cycles(4)
+    assert await port_faults() == 0
+
+    # Random events on every link, against the model
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+    for _ in range(300):
+        links = [(port, side) for port in range(NUM_PORTS) for side in (0, 1)
+                 if rng.random() < 0.006]
+        await events(links, kinds=rng.randrange(1, 16))
+    await bench.cycles(4)
+    expected = model.faults()
+    assert expected and expected != (1 << NUM_PORTS) - 1, f"weak stimulus: {expected:#x}"
+    assert await port_faults() == expected
+    assert await bench.read(IRQ_STATUS) & IRQ_PORT_FAULT
+    await bench.write(IRQ_ENABLE, 0)

@@ -85,10 +85,7 @@ module uk_ctrl_smoke_top
   logic                                      fault_csr_cube0_lost;
   logic                                      fault_csr_overflow;
   logic                                      fault_csr_label_event;
-  // The register map has no field for port link faults yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic      [  NumPorts-1:0][1:0]           fault_csr_port_fault;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   uk_fault_mgr #(
       .NumPorts(NumPorts)
@@ -201,6 +198,7 @@ module uk_ctrl_smoke_top
       .fault_csr_cube0_lost_i      (fault_csr_cube0_lost),
       .fault_csr_overflow_i        (fault_csr_overflow),
       .fault_csr_label_event_i     (fault_csr_label_event),
+      .fault_csr_port_fault_i      (fault_csr_port_fault),
       .fabric_csr_firewall_i       (fabric_csr_firewall_i),
       .fabric_csr_overflow_i       (fabric_csr_overflow_i),
       .tx_csr_status_valid_i       (tx_status_valid_i),
