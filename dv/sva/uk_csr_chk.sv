@@ -2,7 +2,6 @@
 module uk_csr_chk
   import uk_pkg::*;
 #(
-    parameter  int unsigned NumPorts = 64,
     parameter  int unsigned NumIrqs  = 9,
     localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
@@ -155,7 +154,4 @@ module uk_csr_chk
 
 endmodule
 
-bind uk_csr uk_csr_chk #(
-    .NumPorts(NumPorts),
-    .NumIrqs (NumIrqs)
-) u_csr_chk (.*);
+bind uk_csr uk_csr_chk #(.NumIrqs(NumIrqs)) u_csr_chk (.*);
