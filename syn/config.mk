@@ -3,29 +3,34 @@ REPO_DIR    := $(abspath $(SYN_DIR)/..)
 SRAM_DIR     = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 # DESIGN
-# UNIT selects the top (uk_min for the block) and STAGE the uk_box parameter.
-# BLACKBOXES lists the modules left out of a unit run. NETLISTS replaces synthesis by
-# gate netlists, so that a unit can be timed with its black boxes filled in.
+# UNIT selects the top (uk_min for the block). With STAGE, a uk_box run synthesizes the
+# box with stage_i tied to that stage. BLACKBOXES lists the modules left out of a unit
+# run. NETLISTS replaces synthesis by gate netlists, so that a unit can be timed with its
+# black boxes filled in.
 UNIT       ?= uk_min
 NUM_PORTS  ?= 64
 STAGE      ?=
 BLACKBOXES ?=
 NETLISTS   ?=
 
+RTL_FILES  := $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(\#\|$$\)' $(REPO_DIR)/rtl/uk_min.f))
+BOX_STAGE  := $(if $(and $(STAGE),$(filter uk_box,$(UNIT))),$(STAGE))
+
 export PLATFORM         = ihp-sg13g2
-export DESIGN_NAME      = $(UNIT)
+export DESIGN_NAME      = $(if $(BOX_STAGE),uk_box_fixed_stage,$(UNIT))
 export DESIGN_NICKNAME  = $(UNIT)$(if $(STAGE),_stage$(STAGE))_n$(NUM_PORTS)
-export VERILOG_FILES    = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(\#\|$$\)' $(REPO_DIR)/rtl/uk_min.f))
-export VERILOG_DEFINES  = -D UK_SRAM_MACRO
-export VERILOG_TOP_PARAMS = NumPorts $(NUM_PORTS) $(if $(STAGE),Stage $(STAGE))
+export VERILOG_FILES    = $(RTL_FILES) $(if $(BOX_STAGE),$(SYN_DIR)/uk_box_fixed_stage.sv)
+export VERILOG_DEFINES  = -D UK_SRAM_MACRO -D UK_NUM_PORTS=$(NUM_PORTS)
+export VERILOG_TOP_PARAMS = $(if $(BOX_STAGE),Stage $(BOX_STAGE))
 export SDC_FILE         = $(SYN_DIR)/uk_min.sdc
 export SYNTH_BLACKBOXES = $(BLACKBOXES)
 export SYNTH_NETLIST_FILES = $(NETLISTS)
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackboxes.tcl
 
 # SYNTHESIS
+# A box stage is synthesized flat, so that the tied stage folds into the box logic.
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = $(if $(BOX_STAGE),0,1)
 export SYNTH_ARGS         = -noabc
 export OPENROAD_HIERARCHICAL = 1
 

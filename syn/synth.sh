@@ -4,7 +4,7 @@ set -euo pipefail
 
 repo_dir=$(cd "$(dirname "$0")/.." && pwd)
 threads=${SYNTH_THREADS:-3}
-memory_limit_gb=${SYNTH_MEMORY_GB:-12}
+memory_limit_gb=${SYNTH_MEMORY_GB:-10}
 
 unit=uk_min
 stage=

@@ -28,7 +28,8 @@ run_unit UNIT=uk_fabric BLACKBOXES=uk_box
 
 # FABRIC WITH ITS BOXES
 # OpenROAD cannot time a black box, so the fabric is timed again with the box
-# netlists filled in. Every stage's box modules get the stage in their names.
+# netlists filled in. Each stage's flat box netlist is renamed for its stage, and its
+# unused stage_i port takes the tied value of the fabric instance.
 netlist_dir=$repo_dir/build/syn/netlists
 netlist() { echo "$repo_dir/build/syn/$1/results/ihp-sg13g2/$1_n64/base/1_2_yosys.v"; }
 mkdir -p "$netlist_dir"
@@ -37,7 +38,7 @@ sed -E 's/^  uk_box \\g_stage\[([0-9])\]/  uk_box_stage\1 \\g_stage[\1]/' \
   "$(netlist uk_fabric)" > "$netlist_dir/uk_fabric.v"
 fabric_netlists=$netlist_dir/uk_fabric.v
 for stage in 0 1 2 3 4 5 6; do
-  sed "s/\buk_box\b/uk_box_stage$stage/g" "$(netlist uk_box_stage$stage)" \
+  sed "s/\buk_box_fixed_stage\b/uk_box_stage$stage/g" "$(netlist uk_box_stage$stage)" \
     > "$netlist_dir/uk_box_stage$stage.v"
   fabric_netlists+=" $netlist_dir/uk_box_stage$stage.v"
 done

@@ -84,7 +84,7 @@ module uk_ctrl_smoke_top
   logic                                      fault_csr_cube0_lost;
   logic                                      fault_csr_overflow;
   logic                                      fault_csr_label_event;
-  logic      [  NumPorts-1:0][1:0]           fault_csr_port_fault;
+  logic      [  NumPorts-1:0][          1:0] fault_csr_port_fault;
 
   uk_fault_mgr u_fault_mgr (
       .clk_i                       (clk_i),
