@@ -4,29 +4,38 @@ Synthesis
 
 We synthesize and time the block with the OpenROAD flow on IHP SG13G2 at 80 MHz
 (12.5 ns), from one flow configuration (``syn/config.mk``) and one constraint file
-(``syn/uk_min.sdc``). ``make synth`` runs the flow once for every distinct unit at
-``NumPorts`` = 64 and prints a summary. The flow works in ``build/syn/<unit>`` and takes
+(``syn/uk_min.sdc``). ``make synth`` runs the flow once for every distinct unit at 64
+ports and prints a summary. The flow works in ``build/syn/<unit>`` and takes
 the cell and macro views from the PDK where they lie.
 
 Flow settings
 =============
 
-* The slang front end reads ``rtl/uk_min.f`` with ``UK_SRAM_MACRO`` defined.
+* The slang front end reads ``rtl/uk_min.f`` with ``UK_SRAM_MACRO`` defined and
+  ``UK_NUM_PORTS`` set to 64.
 * Synthesis is hierarchical (``SYNTH_HIERARCHICAL = 1``) with ``SYNTH_ARGS = -noabc``.
   ABC still maps the logic to cells at the end, with the clock period as its target.
+  The box stages are the exception and are synthesized flat (below).
 * Every retransmission buffer (``uk_ram_2p``, 64 words of 39 bits) is placed as two
   macros. ``RM_IHPSG13_2P_64x32_c2`` holds bits 31 to 0 and ``RM_IHPSG13_2P_64x22_c2``
   holds bits 38 to 32, so 15 of its 22 bits are unused. ``A_DLY`` and ``B_DLY`` are
   tied to 1.
 * Timing uses the slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for
   the cells, -55 C for the macros). The macro Liberty files are added per corner.
-* A run uses at most 3 threads. All its tools share a 12 GB address-space limit, so a
+* A run uses at most 3 threads. All its tools share a 10 GB address-space limit, so a
   run that needs more stops with an allocation error.
 
-A unit is selected by make variables of the configuration. ``UNIT`` names the top,
-``STAGE`` sets the ``Stage`` parameter of ``uk_box`` and ``BLACKBOXES`` lists modules
-that are left out. For example, ``syn/synth.sh UNIT=uk_fabric BLACKBOXES=uk_box``
-synthesizes the fabric without its boxes.
+A unit is selected by make variables of the configuration. ``UNIT`` names the top and
+``BLACKBOXES`` lists modules that are left out. For example,
+``syn/synth.sh UNIT=uk_fabric BLACKBOXES=uk_box`` synthesizes the fabric without its
+boxes.
+
+A box takes its stage on the input ``stage_i``, which the fabric ties to a constant.
+``syn/synth.sh UNIT=uk_box STAGE=3`` synthesizes the wrapper
+``syn/uk_box_fixed_stage.sv``, which ties ``stage_i`` of one box to 3. The run is flat,
+so the constant folds into the box logic, because a kept box module would keep the
+logic for every stage. The wrapper also has a ``stage_i`` port that it leaves
+unconnected, so its netlist can take the place of the boxes of that stage in the fabric.
 
 Constraints
 ===========
@@ -62,9 +71,9 @@ data pins only. These checks come back once the reset tree is buffered in ``make
 Full block
 ==========
 
-The block was first run whole (``syn/synth.sh UNIT=uk_min``). The slang front end with
-kept hierarchy writes one module per instance, so the block became 4,960 modules and a
-297 MB netlist. Reading and canonicalizing it took 29 minutes at 2.5 GB peak. The
+The block was run whole once, on an earlier revision (``syn/synth.sh UNIT=uk_min``).
+The slang front end with kept hierarchy writes one module per instance, so the block
+became 4,960 modules and a 297 MB netlist. Reading and canonicalizing it took 29 minutes at 2.5 GB peak. The
 synthesis step then ran for 51 minutes at 1.7 GB and had reached the FSM passes of its
 first coarse run, with two more synthesis runs and the mapping still ahead, when it
 was stopped. Memory was not the limit, run time was. Scaled from the Yosys times of the
@@ -74,7 +83,7 @@ process, so ``make synth`` synthesizes it unit by unit.
 Results by unit
 ===============
 
-.. list-table:: Results of ``make synth`` by unit at NumPorts = 64
+.. list-table:: Results of ``make synth`` by unit at 64 ports
    :header-rows: 1
 
    * - unit
@@ -90,125 +99,125 @@ Results by unit
      - peak (GB)
    * - ``uk_box``, stage 0
      - 32
-     - 3,878
-     - 75,597
+     - 4,227
+     - 76,785
      - 0
-     - 4.06
+     - 6.11
      - 0.07
-     - 7.16
+     - 7.14
      - -0.09
-     - 1.2
+     - 0.5
      - 0.17
    * - ``uk_box``, stage 1
      - 32
-     - 3,912
-     - 75,953
+     - 4,154
+     - 76,827
      - 0
-     - 4.07
+     - 6.36
      - 0.07
-     - 7.16
+     - 7.15
      - -0.09
-     - 1.4
+     - 0.5
      - 0.17
    * - ``uk_box``, stage 2
      - 32
-     - 3,910
-     - 75,864
+     - 4,361
+     - 77,997
      - 0
-     - 4.07
+     - 6.23
      - 0.07
-     - 7.16
+     - 7.11
      - -0.09
-     - 0.9
+     - 0.5
      - 0.17
    * - ``uk_box``, stage 3
      - 32
-     - 3,899
-     - 75,853
+     - 4,360
+     - 78,743
      - 0
-     - 4.06
+     - 6.24
      - 0.07
-     - 7.16
+     - 7.15
      - -0.09
-     - 1.0
+     - 0.5
      - 0.17
    * - ``uk_box``, stage 4
      - 32
-     - 3,914
-     - 75,907
+     - 4,374
+     - 78,264
      - 0
-     - 4.07
+     - 5.82
      - 0.07
-     - 7.16
+     - 7.15
      - -0.09
-     - 1.1
+     - 0.7
      - 0.17
    * - ``uk_box``, stage 5
      - 32
-     - 3,904
-     - 75,856
+     - 4,286
+     - 78,261
      - 0
-     - 4.05
+     - 6.35
      - 0.07
-     - 7.16
+     - 7.20
      - -0.09
-     - 0.9
+     - 0.6
      - 0.17
    * - ``uk_box``, stage 6 (m)
      - 32
-     - 3,895
-     - 75,751
+     - 4,290
+     - 78,444
      - 0
-     - 4.06
+     - 6.29
      - 0.07
-     - 7.16
+     - 7.18
      - -0.09
-     - 0.9
+     - 0.6
      - 0.17
    * - ``uk_fabric`` with the 224 boxes above
      - 1
-     - 922,400
-     - 17,591,537
+     - 1,061,727
+     - 18,603,613
      - 0
-     - 2.45
+     - 4.55
      - 0.07
-     - 6.75
+     - 6.85
      - -0.09
-     - 17.6
-     - 5.13
+     - 14.5
+     - 5.49
    * - ``uk_ni_tx``
      - 64
-     - 18,314
-     - 382,782
+     - 22,197
+     - 432,669
      - 2
-     - 2.53
+     - 2.11
      - -0.66
-     - 6.86
+     - 6.73
      - -0.24
-     - 3.2
-     - 0.18
+     - 2.9
+     - 0.20
    * - ``uk_ni_rx``
      - 64
-     - 4,610
-     - 107,581
+     - 4,578
+     - 111,934
      - 0
-     - 6.47
+     - 6.00
      - 0.07
-     - 7.21
+     - 7.17
      - -0.09
-     - 14.8
+     - 0.9
      - 0.17
    * - ``uk_fault_mgr``
      - 1
-     - 23,118
-     - 318,028
+     - 169,372
+     - 2,222,101
      - 0
-     - 7.35
+     - 1.62
      - 0.07
-     - 8.90
+     - 6.46
      - -0.09
-     - 30.9
-     - 0.49
+     - 18.6
+     - 1.12
    * - ``uk_part_ctl``
      - 1
      - 12,981
@@ -218,73 +227,103 @@ Results by unit
      - 0.07
      - 8.77
      - -0.09
-     - 2.0
+     - 1.1
      - 0.17
    * - ``uk_csr``
      - 1
-     - 18,898
-     - 277,565
+     - 34,242
+     - 480,593
      - 0
-     - **-1.16**
+     - 5.44
      - 0.07
-     - 5.32
+     - 6.77
      - -0.09
-     - 3.3
-     - 0.19
+     - 4.0
+     - 0.26
 
 Slacks are the worst over all data paths of the unit, in ns, with ideal clocks and no
 wire load. Cell counts include the macros, and area is the sum of cell and macro areas.
 Run time and peak memory cover synthesis and timing of one unit on a shared machine.
-The figures were measured on the RTL with the partition commands under traffic in
-``uk_part_ctl``. ``syn/summary.sh`` prints them again from ``build/syn``, together with
-hold at flip-flops and outputs alone and the slack of the paths that start at an input or
-end at an output.
+Every row comes from one run of ``make synth`` on this revision of the RTL, which took
+50 minutes in all. ``syn/summary.sh`` prints the rows again from ``build/syn``, together
+with hold at flip-flops and outputs alone and the slack of the paths that start at an
+input or end at an output.
 
-The fabric without its boxes (``UNIT=uk_fabric BLACKBOXES=uk_box``) maps to 48,416
-cells and 606,535 um2 in Yosys. OpenROAD cannot load a black box, so this run stops at
-the Yosys netlist. The fabric is then timed with the seven box netlists filled in, the
-box modules renamed by stage. That row covers every box-to-box link. The glue in
-``uk_min`` itself (reset synchronizer and port opening) is 6 cells and 169 um2, from a
-run with every unit as a black box.
+The fabric without its boxes (``UNIT=uk_fabric BLACKBOXES=uk_box``) maps to 100,063
+cells and 1,153,294 um2 in Yosys. OpenROAD cannot load a black box, so this run stops at
+the Yosys netlist. The fabric is then timed with the seven box netlists filled in, each
+renamed for its stage. That row covers every box-to-box link. The glue in ``uk_min``
+itself (reset synchronizer and port opening) is 6 cells and 169 um2, from a run with
+every unit as a black box.
 
-Multiplied by the instance counts, the units add up to about 2.44 million cells, 128
-macros and 49.8 mm2 before placement. The boxes take 17.0 mm2, the tx interfaces 24.5
-mm2 (5.9 mm2 of it in macros) and the rx interfaces 6.9 mm2. This total is computed from
-the unit rows and was not measured on one netlist.
+Multiplied by the instance counts, the units add up to about 2.99 million cells, 128
+macros and 56.3 mm2 before placement. The boxes take 17.5 mm2, the tx interfaces 27.7
+mm2 (5.9 mm2 of it in macros), the rx interfaces 7.2 mm2, the fault manager 2.2 mm2 and
+the fabric around its boxes 1.2 mm2. This total is computed from the unit rows and was
+not measured on one netlist.
+
+Changes since the previous figures
+==================================
+
+The table before this run was measured on an earlier revision, with the ``Stage``
+parameter on ``uk_box`` and hierarchical box runs. Its totals were 2.44 million cells
+and 49.8 mm2, and ``uk_csr`` missed setup at the slow corner by 1.16 ns.
+
+* ``uk_csr`` now meets setup with 5.44 ns to spare at the slow corner. On the revision
+  just before the change in the timing notes it missed by 1.35 ns
+  (``syn/synth.sh UNIT=uk_csr``), with 39,897 cells and 535,838 um2. The unit has grown
+  since the earlier table, because the overflow record, the port status registers and
+  the port fault registers were added.
+* ``uk_fault_mgr`` went from 23,118 to 169,372 cells and from 0.32 to 2.22 mm2. The leaky
+  counters of the 448 fabric links take 113,163 cells (about 250 per link) and those of
+  the 128 port links 17,359 cells.
+* The fabric without its boxes went from 48,416 to 100,063 cells. Most of the difference
+  is buffers (29,568 more ``sg13g2_buf_1``), with 1,728 more flip-flops.
+* A box stage is now synthesized flat through the wrapper. Stage 0 of the revision
+  before the ``stage_i`` change, run hierarchically with the parameter, gave 4,165 cells,
+  80,095 um2 and 3.76 ns at the slow corner, against 4,227 cells, 76,785 um2 and 6.11 ns
+  now. A box with ``stage_i`` left as a live input (``syn/synth.sh UNIT=uk_box``,
+  hierarchical) gives 4,336 cells, 82,178 um2 and 3.77 ns. Both hierarchical runs are
+  near 3.8 ns, so most of the gain in slack comes with the flat run. A flow that keeps
+  one ``uk_box`` module for every stage pays that difference.
 
 Timing notes
 ============
 
-Setup is met at both corners in every unit but ``uk_csr``.
+Setup is met at both corners in every unit.
 
-* ``uk_csr`` fails setup at the slow corner by 1.16 ns, from ``fabric_csr_firewall_i``
-  to ``u_firewall/level_count_q``. Each stage's 64 firewall bits are summed in groups of
-  eight and the eight group sums are then added through a chain of saturating adders,
-  each a compare and a multiplexer. The path is about 70 cells and 10.9 ns deep. It
-  passes at the fast corner with 5.3 ns to spare. A plain 7-bit population count per
-  stage, saturated once at 16, gives the same value with a much shorter path. A
-  register after the group sums would also do, if one more cycle before the count is
-  seen is acceptable.
-* The fabric with its boxes keeps 2.45 ns at the slow corner, against 4.06 ns for a box
-  alone. The worst path starts at ``csr_fabric_watchdog_limit_i``, whose unbuffered net
-  reaches every box and takes 4.0 ns to switch. Buffering in placement shortens this, but
-  the net spans the fabric, so it stays the path to watch.
-* ``uk_ni_tx`` has 2.5 ns of slack, and its worst path starts at a port. From
-  ``fault_tx_stage0_bypass_i`` it runs through the multicast member logic, the send
-  decision and the link credit logic back to ``u_mcast/copy_q``, 7.5 ns of logic. In the
-  block that input comes from a register in ``uk_fault_mgr`` but reaches 64 interfaces
-  spread over the die, so the 2.5 ns budget at the port is not assured. Registering the
-  published fault state (labels, enables, bypasses and generation together) at each
-  interface would remove the risk.
+* ``uk_csr``: the firewall and overflow records used to sum each stage's 64 event bits
+  in groups of eight and then add the group sums through a chain of saturating adders,
+  about 70 cells and 10.9 ns deep from the input port. Each stage's count is now an adder
+  tree that saturates once at 16 at its root, and the second stage adds the seven stage
+  counts and saturates once more. The count still lands in the same edge as before, so
+  the record timing in the register note is unchanged. The worst path is the same one,
+  from ``fabric_csr_firewall_i`` to ``u_firewall/level_count_q``, and now keeps 5.44 ns.
+* ``uk_fault_mgr`` keeps 1.62 ns at the slow corner. The worst path starts at the fault
+  threshold in ``csr_fault_cfg_i`` and ends at the flags of the link counters, through
+  the threshold compare of each of the 448 counters. In the block that input comes from a
+  register in ``uk_csr``, and its net reaches every counter unbuffered before placement.
+* The fabric with its boxes keeps 4.55 ns at the slow corner, against 5.82 ns for the
+  worst box stage alone. The worst path starts at ``csr_fabric_watchdog_limit_i``, whose
+  net reaches all 224 boxes and takes 0.85 ns to switch before placement, and runs
+  through the watchdog compare of one output VC into its credit counter. Buffering in
+  placement shortens the net, but it spans the fabric, so it stays the path to watch.
+* ``uk_ni_tx`` keeps 2.11 ns, down from 2.53 ns, and its worst path still starts at a
+  port. From ``fault_tx_stage0_bypass_i`` it runs through the multicast member logic, the
+  send decision and the link credit logic to ``u_slots/dest_seq_o``. In the block that
+  input comes from a register in ``uk_fault_mgr`` but reaches 64 interfaces spread over
+  the die, so the 2.5 ns budget at the port is not assured. Registering the published
+  fault state (labels, enables, bypasses and generation together) at each interface
+  would remove the risk.
 * Hold fails in two places, and neither needs an RTL change. Outputs driven straight
   from a flip-flop miss the 0.2 ns hold time at the receiver by 0.09 ns at the fast
   corner. The data and address pins of the SRAM macros miss their hold time by 0.24 ns
   at the fast corner (0.35 ns hold time) and by 0.66 ns at the slow corner, behind
   flip-flops with no logic in between. Both are for the hold buffers that the flow
   inserts after clock tree synthesis (``HOLD_SLACK_MARGIN`` is 0.2 ns).
-* The reset net, with a fanout of up to 1,933 in one unit, and configuration inputs
-  that fan out to tens of pins break the slew, capacitance and fanout limits before
-  buffering. They are left to the buffering in placement.
+* The reset net and configuration inputs that fan out to tens of pins break the slew,
+  capacitance and fanout limits before buffering. They are left to the buffering in
+  placement.
 
 A path between two units uses the output logic of one and the input logic of the other.
 Every unit run gives each side 2.5 ns outside the unit, so a failure can hide at a unit
@@ -298,4 +337,5 @@ Not done
   Paths between the network interfaces, the fabric, the fault manager, partition control
   and the registers are covered only by the port budgets.
 * Recovery and removal checks on the reset pins are left to ``make pnr``.
-* ``make pnr`` at NumPorts = 16 was not run.
+* ``make pnr`` at 16 ports was not run.
+* The whole-block run above is from an earlier revision and was not repeated.
