@@ -152,11 +152,13 @@ Egress
 ======
 
 The egress delivers the payload words of each data packet in order, with ``tid`` set to
-the source and ``tuser[1]`` set for a multicast copy. Header and CRC trailer are not
-delivered. Beats of one packet are contiguous: once the first beat is valid, no beat of
-another packet appears before ``tlast``. A packet whose CRC fails, which carries poison,
-or which was closed by an abort ends with ``tuser[0]`` set on its last beat. A consumer
-must discard such a packet, and the block delivers a good copy later by retransmission.
+the source and ``tuser[1]`` set when the source took the packet as a multicast. This
+includes a copy that a member receives in the unicast space (see the end-to-end protocol).
+Header and CRC trailer are not delivered. Beats of one packet are contiguous: once the
+first beat is valid, no beat of another packet appears before ``tlast``. A packet whose
+CRC fails, which carries poison, or which was closed by an abort ends with ``tuser[0]``
+set on its last beat. A consumer must discard such a packet, and the block delivers a good
+copy later by retransmission.
 
 Per source and destination pair, good packets are delivered exactly once and in ingress
 order unless the pair is reported unreachable. Packets from different sources reach one
@@ -247,7 +249,8 @@ except to set poison, so the CRC covers the header end to end.
      - receiver restarts its expected number from this packet
    * - 8:2
      - seq
-     - sequence number (unicast uses the low bits)
+     - sequence number (unicast uses the low bits, and bit 8 marks a multicast copy sent
+       in the unicast space)
    * - 1:0
      - gen
      - sender's generation
@@ -387,7 +390,9 @@ destination in order, with the retransmit flag set. Only the oldest packet to a
 destination runs an expiring timer. The optional retry limit (off after reset) drops the
 oldest packet outstanding to a destination after that many resends and reports it with
 code 4. It never drops a younger packet while an older one to the same destination is
-outstanding.
+outstanding. Only resends caused by an expiry of the packet's own timer count. Resends
+made while the packet is not the oldest, after an older packet is dropped or at a
+generation bump do not, so a packet that becomes the oldest starts with the whole limit.
 
 The generation (2 bits) is equal for all ports of a partition and is bumped by the fault
 manager when a label, enable or bypass change affects that partition. The receiver drops
@@ -429,7 +434,10 @@ A mirror takes the multicast number when that member acknowledges the multicast,
 cleared only by a unicast acknowledgment that frees a slot. A member that was given up
 needs resynchronization. The next multicast that includes it sends no tree. That member's
 copy goes in the unicast space with the resync flag and its next unicast sequence number,
-and is retired by a unicast acknowledgment.
+and is retired by a unicast acknowledgment. The copy also sets header bit 8, which unicast
+numbers leave clear, and the receiver delivers it with ``tuser[1]`` set. For order and
+duplicates it is a unicast with the resync flag, so accepting it restarts the expected
+number and clears the stored multicast number of that source.
 
 These rules are checked by the protocol models (``make model``); see
 ``doc/protocol.rst``.

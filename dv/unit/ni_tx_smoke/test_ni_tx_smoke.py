@@ -21,6 +21,8 @@ STATUS_UNREACHABLE = 2
 STATUS_OVERLENGTH = 3
 STATUS_UNDELIVERABLE = 4
 
+MCAST_COPY_MARK = 0x40  # top sequence bit of a multicast copy in the unicast space
+
 
 # FLIT AND HEADER
 def odd_parity(value):
@@ -606,6 +608,46 @@ async def retry_limit(dut):
     await bench.wait_idle()
     # the dropped packet used number 0, so the next one carries number 1 and resync
     check_data_worm(bench.worms[0][-1], 50, words, seq=1, resync=1)
+    bench.check_errors()
+
+
+@cocotb.test()
+async def retry_count_own_expiry(dut):
+    random.seed(36)
+    bench = Bench(dut)
+    await bench.start()
+    # Only expiries of a packet's own timer count. B is resent with A, after A's drop and on
+    # its own expiry, and only the last of these counts towards the limit of one.
+    bench.set_cfg(timeout=40, retry=1)
+    first, second = random_words(2), random_words(3)
+    bench.send(50, first)
+    bench.send(50, second)
+    await bench.wait(400)
+    assert [(c, d) for _, c, d in bench.status] == [(STATUS_UNDELIVERABLE, 50)] * 2, bench.status
+    heads = data_heads(bench, 50)
+    copies_a = [worm for worm, head in heads if head["seq"] == 0]
+    copies_b = [worm for worm, head in heads if head["seq"] == 1]
+    assert len(copies_a) == 2 and len(copies_b) == 4, (len(copies_a), len(copies_b))
+    check_data_worm(copies_a[1], 50, first, seq=0, retransmit=1)
+    check_data_worm(copies_b[1], 50, second, seq=1, retransmit=1)
+    assert copies_a[1]["start"] < copies_b[1]["start"], "go-back-N resend out of order"
+    for worm in copies_b[2:]:
+        check_data_worm(worm, 50, second, seq=1, retransmit=1, resync=1)
+
+    # A resend at a generation change does not count either
+    bench.status.clear()
+    bench.set_cfg()
+    words = random_words(2)
+    bench.send(33, words)
+    await bench.wait(20)
+    bench.set_cfg(timeout=40, retry=1)
+    dut.fault_tx_gen_i.value = 1
+    await bench.wait(300)
+    worms = data_heads(bench, 33)
+    assert len(worms) == 3, len(worms)
+    for worm, _ in worms[1:]:
+        check_data_worm(worm, 33, words, seq=0, retransmit=1, gen=1)
+    assert [(c, d) for _, c, d in bench.status] == [(STATUS_UNDELIVERABLE, 33)], bench.status
     bench.check_errors()
 
 
@@ -1230,7 +1272,7 @@ async def given_up_member_resync(dut):
     assert int(dut.tx_part_idle_o.value) == 1
 
     # A given-up member may hold number 0 or not, so the next multicast sends no tree and gives
-    # that member a unicast copy with resync and its next unicast number.
+    # that member a unicast copy with resync, its next unicast number and the multicast mark.
     bench.set_labels([])
     dut.fault_tx_gen_i.value = 1
     bench.token_log.clear()
@@ -1244,12 +1286,31 @@ async def given_up_member_resync(dut):
     for worm, member in zip(worms, members):
         head = header_fields(worm["flits"][0]["data"])
         if member in lost:
-            check_data_worm(worm, member, second, seq=0, gen=1, space=0, resync=1, path=0)
+            check_data_worm(worm, member, second, seq=MCAST_COPY_MARK, gen=1, space=0, resync=1,
+                            path=0)
         else:
             check_data_worm(worm, member, second, seq=head["seq"], gen=1, space=1, path=0)
             numbers.add(head["seq"])
     assert len(numbers) == 1 and 0 not in numbers, numbers
     number = numbers.pop()
+
+    # On expiry every pending member gets a resent copy, and the unicast one keeps its mark
+    bench.set_cfg(timeout=60)
+    for _ in range(200):
+        if len(bench.worms[0]) >= 1 + 2 * len(members):
+            break
+        await bench.wait(1)
+    bench.set_cfg()
+    await bench.wait(20)
+    resent = bench.worms[0][1 + len(members):]
+    assert len(resent) == len(members), f"{len(resent)} copies resent on one expiry"
+    for worm, member in zip(resent, members):
+        if member in lost:
+            check_data_worm(worm, member, second, seq=MCAST_COPY_MARK, retransmit=1, gen=1,
+                            space=0, resync=1, path=0)
+        else:
+            check_data_worm(worm, member, second, seq=number, retransmit=1, gen=1, space=1,
+                            path=0)
     for member in members:
         if member in lost:
             bench.ack(member, 0, gen=1)
@@ -1571,4 +1632,88 @@ async def random_box_switching(dut):
     dut._log.info("%d worms, %d on the secondary path, %d bumps, %d cycles",
                   len(bench.worms[0]), secondary, bumps, bench.cycle)
     assert secondary and bumps >= 10
+    bench.check_errors()
+
+
+# A PAIR CUT BY A SECOND LABEL UNDER TRAFFIC
+async def wait_for(bench, condition, limit=400):
+    for _ in range(limit):
+        if condition():
+            return
+        await bench.wait(1)
+    raise AssertionError("cycle watchdog: condition not reached")
+
+
+def cut_pair_labels(dest):
+    """A label on the primary path of PORT to dest, then one on its secondary path."""
+    first = (1, 0, 4, path_links(PORT, dest, False)[4])
+    second = (1, 0, 2, path_links(PORT, dest, True)[2])
+    return first, second
+
+
+@cocotb.test()
+async def cut_with_worm_on_link(dut):
+    """Second label while one packet is acknowledged, one outstanding, one on the link and
+    one queued: each unacknowledged packet is reported dropped, the queued one refused."""
+    random.seed(40)
+    bench = Bench(dut)
+    await bench.start()
+    dest = 36
+    box = 1 << (PORT >> 1)
+    first, second = cut_pair_labels(dest)
+    assert pair_state(PORT, dest, [first], box, box, 0) == ("send", 1)
+    assert pair_state(PORT, dest, [first, second], box, box, 0) == ("refuse", None)
+    bench.set_stages(stagem_enable=box)
+    bench.set_labels([first])
+    bench.drain_probability = 0.25
+    for count in (3, 4, 16, 2):
+        bench.send(dest, random_words(count))
+    await wait_for(bench, lambda: len(bench.worms[0]) == 2 and bench.open_worm[0] is not None)
+    bench.ack(dest, 0)
+    await bench.wait(4)
+    assert bench.open_worm[0] is not None, "third worm ended before the label"
+    bench.set_labels([first, second])
+    dut.fault_tx_gen_i.value = 1
+    bump = bench.cycle
+    # the acknowledgment of the second packet comes back in the old generation
+    bench.ack(dest, 1, gen=0)
+    bench.drain_probability = 1.0
+    await bench.wait(200)
+    codes = sorted(code for _, code, _ in bench.status)
+    assert codes == [STATUS_UNREACHABLE, 5, 5], bench.status
+    assert all(status_dest == dest for _, _, status_dest in bench.status), bench.status
+    late_heads = [head for worm, head in data_heads(bench) if worm["start"] > bump]
+    assert not late_heads, f"data heads after the cut: {late_heads}"
+    assert int(dut.tx_part_idle_o.value) == 1
+    bench.check_errors()
+
+
+@cocotb.test()
+async def cut_with_resend_on_link(dut):
+    """Second label while a resend worm is on the link: both outstanding packets are
+    reported dropped once, and nothing is sent again."""
+    random.seed(41)
+    bench = Bench(dut)
+    await bench.start()
+    dest = 36
+    box = 1 << (PORT >> 1)
+    first, second = cut_pair_labels(dest)
+    bench.set_stages(stagem_enable=box)
+    bench.set_labels([first])
+    bench.set_cfg(timeout=60)
+    for count in (16, 5):
+        bench.send(dest, random_words(count))
+    await wait_for(bench, lambda: len(bench.worms[0]) == 2)
+    bench.drain_probability = 0.25
+    await wait_for(bench, lambda: bench.open_worm[0] is not None and
+                   header_fields(bench.open_worm[0]["flits"][0]["data"])["retransmit"] == 1)
+    bench.set_labels([first, second])
+    dut.fault_tx_gen_i.value = 1
+    bump = bench.cycle
+    bench.drain_probability = 1.0
+    await bench.wait(300)
+    assert [(code, status_dest) for _, code, status_dest in bench.status] == [(5, dest)] * 2, bench.status
+    late_heads = [head for worm, head in data_heads(bench) if worm["start"] > bump]
+    assert not late_heads, f"data heads after the cut: {late_heads}"
+    assert int(dut.tx_part_idle_o.value) == 1
     bench.check_errors()
