@@ -25,8 +25,8 @@ module uk_csr_event_record
 
   // PER-STAGE ENCODE
   // The lowest box input of each stage is kept, with the stage's event count saturated.
-  // The count is an adder tree with one saturation at its root, because a chain of
-  // saturating adders from the input port missed the clock at the slow corner.
+  // Each count is an adder tree saturated once at its root, so the path from the input
+  // port stays short enough for the slow corner.
   logic [NumLevels-1:0]                 level_any_q;
   logic [NumLevels-1:0][InputWidth-1:0] level_first_q;
   logic [NumLevels-1:0][  SumWidth-1:0] level_count_q;
