@@ -187,25 +187,25 @@ Results by unit
      - 5.49
    * - ``uk_ni_tx``
      - 64
-     - 22,197
-     - 432,669
+     - 21,990
+     - 430,154
      - 2
-     - 2.11
+     - 2.44
      - -0.66
-     - 6.73
+     - 6.84
      - -0.24
-     - 2.9
+     - 2.2
      - 0.20
    * - ``uk_ni_rx``
      - 64
-     - 4,578
-     - 111,934
+     - 4,599
+     - 112,418
      - 0
-     - 6.00
+     - 6.17
      - 0.07
      - 7.17
      - -0.09
-     - 0.9
+     - 0.6
      - 0.17
    * - ``uk_fault_mgr``
      - 1
@@ -244,10 +244,11 @@ Results by unit
 Slacks are the worst over all data paths of the unit, in ns, with ideal clocks and no
 wire load. Cell counts include the macros, and area is the sum of cell and macro areas.
 Run time and peak memory cover synthesis and timing of one unit on a shared machine.
-Every row comes from one run of ``make synth`` on this revision of the RTL, which took
-50 minutes in all. ``syn/summary.sh`` prints the rows again from ``build/syn``, together
-with hold at flip-flops and outputs alone and the slack of the paths that start at an
-input or end at an output.
+The rows come from one run of ``make synth``, which took 50 minutes in all. The
+transmitter and receiver changed after it, and their rows are from a later run of
+``syn/synth.sh`` on each, on this revision of the RTL. ``syn/summary.sh`` prints the
+rows again from ``build/syn``, together with hold at flip-flops and outputs alone and
+the slack of the paths that start at an input or end at an output.
 
 The fabric without its boxes (``UNIT=uk_fabric BLACKBOXES=uk_box``) maps to 100,063
 cells and 1,153,294 um2 in Yosys. OpenROAD cannot load a black box, so this run stops at
@@ -256,8 +257,8 @@ renamed for its stage. That row covers every box-to-box link. The glue in ``uk_m
 itself (reset synchronizer and port opening) is 6 cells and 169 um2, from a run with
 every unit as a black box.
 
-Multiplied by the instance counts, the units add up to about 2.99 million cells, 128
-macros and 56.3 mm2 before placement. The boxes take 17.5 mm2, the tx interfaces 27.7
+Multiplied by the instance counts, the units add up to about 2.98 million cells, 128
+macros and 56.2 mm2 before placement. The boxes take 17.5 mm2, the tx interfaces 27.5
 mm2 (5.9 mm2 of it in macros), the rx interfaces 7.2 mm2, the fault manager 2.2 mm2 and
 the fabric around its boxes 1.2 mm2. This total is computed from the unit rows and was
 not measured on one netlist.
@@ -308,11 +309,12 @@ Setup is met at both corners in every unit.
   net reaches all 224 boxes and takes 0.85 ns to switch before placement, and runs
   through the watchdog compare of one output VC into its credit counter. Buffering in
   placement shortens the net, but it spans the fabric, so it stays the path to watch.
-* ``uk_ni_tx`` keeps 2.11 ns, down from 2.53 ns, and its worst path still starts at a
-  port. From ``fault_tx_stage0_bypass_i`` it runs through the multicast member logic, the
-  send decision and the link credit logic to ``u_slots/dest_seq_o``. In the block that
-  input comes from a register in ``uk_fault_mgr`` but reaches 64 interfaces spread over
-  the die, so the 2.5 ns budget at the port is not assured. Registering the published
+* ``uk_ni_tx`` keeps 2.44 ns (2.53 ns in the earlier table), and its worst path still
+  starts at a port. From the published generation (``fault_tx_gen_i``) it runs through
+  the send decision, the link credit logic and the multicast logic to
+  ``u_slots/dest_seq_o``. In the block that input comes from a register in
+  ``uk_fault_mgr`` but reaches 64 interfaces spread over the die, so the 2.5 ns budget
+  at the port is not assured. Registering the published
   fault state (labels, enables, bypasses and generation together) at each interface
   would remove the risk.
 * Hold fails in two places, and neither needs an RTL change. Outputs driven straight
