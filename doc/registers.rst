@@ -410,10 +410,11 @@ leaky counter as a fabric link, against ``FAULT_THRESHOLD`` and ``LEAK_PERIOD``:
 - a threshold of 0 keeps every bit at 0.
 
 The ``PORT_FAULT`` bit of a port is set while the count of either of its links is at or
-above the threshold, so it falls at the next leak tick without a new event. Counting rising clock
-edges from the one that samples the event that brings a count to the threshold, the bit
-reads 1 and ``IRQ_STATUS`` bit 8 is set after the 3rd edge. Software finds the link and
-the kind of event in ``LINK_EVENT[p]``.
+above the threshold. A count at the threshold falls below it at the next leak tick, so
+the bit falls then unless a new event comes. Counting rising clock edges from the one
+that samples the event that brings a count to the threshold, the bit reads 1 and
+``IRQ_STATUS`` bit 8 is set after the 3rd edge. Software finds the link and the kind of
+event in ``LINK_EVENT[p]``.
 
 Hardware updates and software writes
 ====================================

@@ -71,14 +71,14 @@ data pins only. These checks come back once the reset tree is buffered in ``make
 Full block
 ==========
 
-The block was run whole once, on an earlier revision (``syn/synth.sh UNIT=uk_min``).
-The slang front end with kept hierarchy writes one module per instance, so the block
-became 4,960 modules and a 297 MB netlist. Reading and canonicalizing it took 29 minutes at 2.5 GB peak. The
-synthesis step then ran for 51 minutes at 1.7 GB and had reached the FSM passes of its
-first coarse run, with two more synthesis runs and the mapping still ahead, when it
-was stopped. Memory was not the limit, run time was. Scaled from the Yosys times of the
-units by their instance counts, the block would need over ten hours in one Yosys
-process, so ``make synth`` synthesizes it unit by unit.
+The block was run whole once, on an earlier revision (``syn/synth.sh UNIT=uk_min``). The
+slang front end with kept hierarchy writes one module per instance, so the block became
+4,960 modules and a 297 MB netlist. Reading and canonicalizing it took 29 minutes at 2.5
+GB peak. The synthesis step then ran for 51 minutes at 1.7 GB and had reached the FSM
+passes of its first coarse run, with two more synthesis runs and the mapping still
+ahead, when it was stopped. Memory was not the limit, run time was. Scaled from the
+Yosys times of the units by their instance counts, the block would need over ten hours
+in one Yosys process, so ``make synth`` synthesizes it unit by unit.
 
 Results by unit
 ===============
