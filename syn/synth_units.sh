@@ -28,8 +28,8 @@ run_unit UNIT=uk_fabric BLACKBOXES=uk_box
 
 # FABRIC WITH ITS BOXES
 # OpenROAD cannot time a black box, so the fabric is timed again with the box
-# netlists filled in. Each stage's flat box netlist is renamed for its stage, and its
-# unused stage_i port takes the tied value of the fabric instance.
+# netlists filled in. Each stage's flat box netlist is renamed for its stage. Its
+# stage_i port is not used inside, so the constant that the fabric ties to it is ignored.
 netlist_dir=$repo_dir/build/syn/netlists
 netlist() { echo "$repo_dir/build/syn/$1/results/ihp-sg13g2/$1_n64/base/1_2_yosys.v"; }
 mkdir -p "$netlist_dir"
