@@ -50,8 +50,8 @@ def build_register_map(num_ports=NUM_PORTS):
         Register("CRITERION_FAIL", 0x060, "RO", (1 << 28) - 1, 0),
         Register("FAULT_STATUS", 0x064, "RO", 0x3, 0),
         Register("OVERFLOW_EVENT", 0x06C, "RC", 0x8007_1F1F, 0),
-        Register("IRQ_STATUS", 0x070, "RW1C", 0xFF, 0),
-        Register("IRQ_ENABLE", 0x074, "RW", 0xFF, 0),
+        Register("IRQ_STATUS", 0x070, "RW1C", 0x1FF, 0),
+        Register("IRQ_ENABLE", 0x074, "RW", 0x1FF, 0),
         Register("FIREWALL_EVENT", 0x078, "RC", 0x8007_1F1F, 0),
     ]
     for index in range(NUM_LABELS):
@@ -62,6 +62,8 @@ def build_register_map(num_ports=NUM_PORTS):
     table += [
         Register("LINK_EVENT_PORTS_LO", 0x0D0, "RO", low_ports, 0),
         Register("LINK_EVENT_PORTS_HI", 0x0D4, "RO", high_ports, 0),
+        Register("PORT_FAULT_LO", 0x0D8, "RO", low_ports, 0),
+        Register("PORT_FAULT_HI", 0x0DC, "RO", high_ports, 0),
         Register("WATCHDOG_LIMIT_ACTIVE", 0x0E0, "RO", 0xFFFF, 512),
         Register("RETRANS_TIMEOUT_ACTIVE", 0x0E4, "RO", 0xFFFF, 1024),
         Register("RETRY_LIMIT_ACTIVE", 0x0E8, "RO", 0xF, 0),
@@ -105,6 +107,9 @@ IRQ_OVERFLOW = 1 << 2
 IRQ_PART_DONE = 1 << 3
 IRQ_PART_ERROR = 1 << 4
 IRQ_STATUS_EVENT = 1 << 5
+IRQ_LINK_EVENT = 1 << 6
+IRQ_FIFO_OVERFLOW = 1 << 7
+IRQ_PORT_FAULT = 1 << 8
 
 BUSY_REFUSED = ("PART_CMD",)
 
