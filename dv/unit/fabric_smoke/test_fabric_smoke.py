@@ -1,13 +1,15 @@
 """Smoke tests for uk_fabric: delivery, latency, link switching, drain,
 multicast and previous-generation presence, link events.
 
-Expected values come from the link rules and the routing rules of the specification: a
-head takes two cycles per box, a packet reaches the ports its tag names, and a drained
-region holds no flit that the testbench has sent and not yet taken out of a port FIFO.
+Expected values come from the link rules and the routing rules of the specification and
+from the reference model in dv/model: a head takes two cycles per box, a packet reaches
+the ports its tag names over the links of its path, and a drained region holds no flit
+that the testbench has sent and not yet taken out of a port FIFO.
 """
 
 import os
 import random
+import sys
 from collections import deque
 
 import cocotb
@@ -15,13 +17,34 @@ from cocotb.clock import Clock
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
+sys.path.insert(0, os.environ.get("UK_MODEL_PATH", os.path.join(os.path.dirname(__file__),
+                                                                "..", "..", "model")))
+from uk_model.latency import BOX  # noqa: E402
+from uk_model.routing import stage_link  # noqa: E402
+
 NUM_PORTS = int(os.environ.get("UK_FABRIC_PORTS", "64"))
 LOG_PORTS = NUM_PORTS.bit_length() - 1
 NUM_BOXES = NUM_PORTS // 2
+ALL_BOXES = (1 << NUM_BOXES) - 1
 FLIT_BITS = 39
+FLIT_MASK = (1 << FLIT_BITS) - 1
 RSP_BITS = 6
+EVENT_BITS = 4
 DEPTH = (4, 2)
 VC_DATA, VC_ACK = 0, 1
+VALID_BIT, VC_BIT, HEAD_BIT = 38, 37, 36
+
+
+def boxes(*numbers):
+    return sum(1 << number for number in numbers)
+
+
+def all_boxes_but(*numbers):
+    return ALL_BOXES & ~boxes(*numbers)
+
+
+def top_ports(count):
+    return tuple(range(NUM_PORTS - count, NUM_PORTS))
 
 
 # FLITS
@@ -43,9 +66,14 @@ def unpack_flit(value):
     }
 
 
-def header(dest, source, bcast=0, path=0, ack=0, seq=0):
-    return ((ack << 31) | (dest << 24) | (source << 18) | (bcast << 12) | (path << 11)
-            | ((seq & 0x1FF) << 0 if ack else (seq & 0x7F) << 2))
+def header(dest, source, bcast=0, path=0, ack=0, tag=0, gen=0):
+    """Header word. An acknowledgment is one flit, so its tag is spread over every field
+    that no box reads (number, flags, CRC and space) to keep it unique."""
+    word = (ack << 31) | (dest << 24) | (source << 18) | (path << 11) | ((tag & 0x7F) << 2) | gen
+    if ack:
+        return (word | (((tag >> 7) & 0x3F) << 12) | (((tag >> 13) & 3) << 9)
+                | (((tag >> 15) & 1) << 30))
+    return word | (bcast << 12)
 
 
 def members(dest, bcast):
@@ -54,6 +82,18 @@ def members(dest, bcast):
 
 def get_bits(handle):
     return int(handle.value)
+
+
+def scope(handle, *names):
+    """Generate scope by its full name. Verilator names each scope of a generate loop with
+    its index (``g_tap[2]``), which cocotb does not reach by indexing."""
+    for name in names:
+        handle = handle[name]
+    return handle
+
+
+def tap_flit(dut, level, link):
+    return scope(dut, f"g_tap[{level}]", f"g_link[{link}]").tap_flit
 
 
 # PORT MODELS
@@ -71,19 +111,23 @@ class PortTx:
         self.sent_flits = 0
         self.tail_request = False
 
+    def idle(self):
+        return not (self.queue[VC_DATA] or self.queue[VC_ACK] or self.worm[VC_DATA]
+                    or self.worm[VC_ACK] or self.tail_request)
+
     def step(self, rsp, hold, resync, rng, idle_chance):
         """Takes the response seen this cycle, returns the flit for the next cycle."""
         if resync:
             self.credits = [0, 0]
         elif self.resync_last:
             self.credits = list(DEPTH)
-        else:
+        elif rsp & 0x30:
             for vc in (VC_DATA, VC_ACK):
                 self.credits[vc] += (rsp >> (4 + vc)) & 1
                 assert self.credits[vc] <= DEPTH[vc], f"port {self.port} credit overflow"
         self.resync_last = resync
         self.flit = 0
-        if resync:
+        if resync or self.idle():
             return 0
         if self.tail_request and self.worm[VC_DATA] is None and self.credits[VC_DATA]:
             # A watchdog tail goes out between worms whatever the hold.
@@ -137,8 +181,8 @@ class PortRx:
                 self.take(vc, self.fifo[vc].popleft())
                 self.popped_flits += 1
                 credit |= 1 << vc
-        flit = unpack_flit(flit_value)
-        if flit["valid"]:
+        if (flit_value >> VALID_BIT) & 1:
+            flit = unpack_flit(flit_value)
             vc = flit["vc"]
             assert len(self.fifo[vc]) < DEPTH[vc], f"port {self.port} vc {vc} FIFO overflow"
             self.fifo[vc].append(flit)
@@ -169,7 +213,7 @@ class PortRx:
                 self.packets.append(tuple(f["data"] for f in worm))
 
     def in_flight(self):
-        return sum(len(q) for q in self.fifo.values())
+        return len(self.fifo[VC_DATA]) + len(self.fifo[VC_ACK])
 
 
 class Bench:
@@ -184,17 +228,20 @@ class Bench:
         self.pop_chance = 1.0
         self.pop_override = {}
         self.monitors = []
-        self.next_seq = 0
+        self.next_tag = 0
         self.inject_cycle = {}
         self.arrive_cycle = {}
         self.straight_only = set()
+        self.flits_driven = 0
+        self.rsp_driven = 0
 
     async def start(self, stagem_enable=0, stage0_bypass=0):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        self.rsp_driven = sum(0b001100 << (RSP_BITS * p) for p in range(NUM_PORTS))
         dut.rst_ni.value = 0
         dut.tx_fabric_flit_i.value = 0
-        dut.rx_fabric_rsp_i.value = sum(0b001100 << (RSP_BITS * p) for p in range(NUM_PORTS))
+        dut.rx_fabric_rsp_i.value = self.rsp_driven
         dut.part_fabric_forced_i.value = 0
         dut.fault_fabric_stagem_enable_i.value = stagem_enable
         dut.fault_fabric_stage0_bypass_i.value = stage0_bypass
@@ -203,24 +250,22 @@ class Bench:
         dut.fault_fabric_gen_i.value = 0
         dut.csr_fabric_watchdog_limit_i.value = 0
         dut.part_fabric_region_base_i.value = 0
-        dut.part_fabric_region_mask_i.value = 0x3F
+        dut.part_fabric_region_mask_i.value = NUM_PORTS - 1
         for _ in range(3):
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         await RisingEdge(dut.clk_i)
 
-    def packet(self, source, dest, length, bcast=0, path=0, ack=False, gen=None):
-        seq = self.next_seq
-        self.next_seq += 1
+    def packet(self, source, dest, length, bcast=0, path=0, ack=False, gen=0):
+        tag = self.next_tag
+        self.next_tag += 1
         vc = VC_ACK if ack else VC_DATA
         head = header(dest, source, bcast=0 if ack else bcast, path=path, ack=int(ack),
-                      seq=seq)
-        if gen is not None:
-            head = (head & ~0x7FF) | ((seq & 0x1FF) << 2) | gen
+                      tag=tag, gen=gen)
         if ack:
             flits = [make_flit(vc, 1, 1, 0, head)]
         else:
-            body = [((source << 29) | (seq << 5) | index) & 0xFFFFFFFF
+            body = [((source << 29) | (tag << 5) | index) & 0xFFFFFFFF
                     for index in range(length)]
             flits = ([make_flit(vc, 1, 0, 0, head)]
                      + [make_flit(vc, 0, 0, 0, word) for word in body[:-1]]
@@ -243,39 +288,60 @@ class Bench:
             for monitor in self.monitors:
                 monitor(self)
             flits = 0
+            heads = []
+            rsp_next = 0
             for port in range(NUM_PORTS):
                 rsp = (rsp_all >> (RSP_BITS * port)) & 0x3F
                 hold = (hold_all >> (2 * port)) & 3
                 resync = (resync_all >> port) & 1
                 flit = self.tx[port].step(rsp, hold, resync, self.rng, self.idle_chance)
-                flits |= flit << (FLIT_BITS * port)
-                eject = (rx_all >> (FLIT_BITS * port)) & ((1 << FLIT_BITS) - 1)
-                fields = unpack_flit(eject)
-                if fields["valid"] and fields["head"]:
-                    self.arrive_cycle.setdefault((port, fields["data"]), self.cycle)
-                self.rx[port].step(eject, self.rng,
-                                   self.pop_override.get(port, self.pop_chance))
+                if flit:
+                    flits |= flit << (FLIT_BITS * port)
+                    if (flit >> HEAD_BIT) & 1:
+                        heads.append((flit >> 1) & 0xFFFFFFFF)
+                eject = (rx_all >> (FLIT_BITS * port)) & FLIT_MASK
+                if (eject >> VALID_BIT) & 1 and (eject >> HEAD_BIT) & 1:
+                    self.arrive_cycle.setdefault((port, (eject >> 1) & 0xFFFFFFFF), self.cycle)
+                rx = self.rx[port]
+                rx.step(eject, self.rng, self.pop_override.get(port, self.pop_chance))
+                rsp_next |= rx.rsp() << (RSP_BITS * port)
             await RisingEdge(dut.clk_i)
             self.cycle += 1
-            dut.tx_fabric_flit_i.value = flits
-            for port in range(NUM_PORTS):
-                fields = unpack_flit((flits >> (FLIT_BITS * port)) & ((1 << FLIT_BITS) - 1))
-                if fields["valid"] and fields["head"]:
-                    self.inject_cycle.setdefault(fields["data"], self.cycle)
-            dut.rx_fabric_rsp_i.value = sum(self.rx[p].rsp() << (RSP_BITS * p)
-                                            for p in range(NUM_PORTS))
+            # Both buses are wide, so they are written only when they change.
+            if flits != self.flits_driven:
+                dut.tx_fabric_flit_i.value = flits
+                self.flits_driven = flits
+            for data in heads:
+                self.inject_cycle.setdefault(data, self.cycle)
+            if rsp_next != self.rsp_driven:
+                dut.rx_fabric_rsp_i.value = rsp_next
+                self.rsp_driven = rsp_next
 
     def busy(self):
-        return (any(t.queue[0] or t.queue[1] or t.worm[0] or t.worm[1] for t in self.tx)
+        return (any(not t.idle() for t in self.tx)
                 or any(r.in_flight() for r in self.rx))
 
-    async def settle(self, limit=3000):
+    async def settle(self, limit=3000, quiet=40):
+        """Runs until the port models are idle and every switch is done for `quiet` cycles
+        in a row. A flit still inside the fabric reaches a port FIFO within that time
+        unless something hangs."""
+        idle = 0
         for _ in range(limit):
             await self.run(1)
-            if not self.busy() and get_bits(self.dut.fabric_fault_switch_done_o):
-                await self.run(40)
-                return
+            if self.busy() or not get_bits(self.dut.fabric_fault_switch_done_o):
+                idle = 0
+            else:
+                idle += 1
+                if idle == quiet:
+                    return
         raise AssertionError("fabric did not settle")
+
+    async def run_until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.run(1)
+        raise AssertionError(f"cycle watchdog: {what} after {limit} cycles")
 
     def delivered(self):
         result = {}
@@ -297,17 +363,44 @@ class Bench:
             assert not missing, f"{len(missing)} packets not delivered"
         return missing
 
+    def forget_delivered(self):
+        self.sent = {}
+        for rx in self.rx:
+            rx.packets = []
 
+# ZERO-LOAD LATENCY
 # Every destination from port 0, and from every port its neighbour, its complement and
-# two spread destinations, so every box is crossed with every straight and exchange.
+# two spread destinations. With stage m in the path, the path bit follows destination
+# bit 1, so both paths are taken from every source.
 LATENCY_PAIRS = sorted({(0, dest) for dest in range(NUM_PORTS)}
                        | {(source, dest) for source in range(NUM_PORTS)
                           for dest in (source ^ 1, source ^ (NUM_PORTS - 1),
                                        (source + 1) % NUM_PORTS, (5 * source + 3) % NUM_PORTS)})
 
 
-def boxes_on_path(stagem_in_path):
-    return LOG_PORTS + (1 if stagem_in_path else 0)
+def latency_path(source, dest, stagem_in_path):
+    return (dest >> 1) & 1 if stagem_in_path else 0
+
+
+def box_of(stage, label):
+    """Box that carries `label` at `stage`, by the labelling rule of the fabric note."""
+    if stage == LOG_PORTS:
+        return label >> 1
+    return ((label >> (stage + 1)) << stage) | (label & ((1 << stage) - 1))
+
+
+def box_crossings(pairs, stagem_in_path):
+    """(stage, box, exchange) for every box crossed by the pairs, from the model's links."""
+    crossings = set()
+    top = LOG_PORTS if stagem_in_path else LOG_PORTS - 1
+    for source, dest in pairs:
+        secondary = bool(latency_path(source, dest, stagem_in_path))
+        for stage in range(top, -1, -1):
+            link_in = source if stage == LOG_PORTS else stage_link(
+                source, dest, stage + 1, LOG_PORTS, secondary)
+            link_out = stage_link(source, dest, stage, LOG_PORTS, secondary)
+            crossings.add((stage, box_of(stage, link_in), link_in != link_out))
+    return crossings
 
 
 @cocotb.test()
@@ -317,57 +410,67 @@ async def zero_load_latency(dut):
     bench = Bench(dut, 1)
     await bench.start(stagem_enable=0)
     for enabled in (0, 1):
+        stages = LOG_PORTS + enabled
+        expected = {(stage, box, exchange) for stage in range(stages)
+                    for box in range(NUM_BOXES) for exchange in (False, True)}
+        assert box_crossings(LATENCY_PAIRS, enabled) == expected, "pair set misses a box"
         if enabled:
-            dut.fault_fabric_stagem_enable_i.value = (1 << NUM_BOXES) - 1
+            dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
             await bench.settle()
-            assert get_bits(dut.fabric_all_stagem_active_o) == (1 << NUM_BOXES) - 1
+            assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES
         for source, dest in LATENCY_PAIRS:
-            if True:
-                path = (source + dest) & 1 if enabled else 0
-                words = bench.packet(source, dest, 4, path=path)
-                await bench.settle()
-                latency = (bench.arrive_cycle[(dest, words[0])] - bench.inject_cycle[words[0]])
-                assert latency == 2 * boxes_on_path(enabled), (
-                    f"{source}->{dest} path {path}: head took {latency} cycles")
+            path = latency_path(source, dest, enabled)
+            words = bench.packet(source, dest, 4, path=path)
+            await bench.run_until(lambda: words in bench.rx[dest].packets, 200,
+                                  f"{source}->{dest} not delivered")
+            # Credits are home a few cycles after the last pop, so a short quiet time
+            # keeps every head at zero load.
+            await bench.settle(quiet=6)
+            latency = bench.arrive_cycle[(dest, words[0])] - bench.inject_cycle[words[0]]
+            assert latency == BOX * stages, (
+                f"{source}->{dest} path {path}: head took {latency} cycles")
     bench.check_delivery()
 
 
 async def random_traffic(bench, cycles, load=0.3, ack_share=0.3):
+    dut = bench.dut
     for _ in range(cycles):
+        stagem_active = get_bits(dut.fabric_all_stagem_active_o)
+        stagem_enable = get_bits(dut.fault_fabric_stagem_enable_i)
+        stage0_bypass = (get_bits(dut.fault_fabric_stage0_bypass_i)
+                         | (ALL_BOXES & ~get_bits(dut.fabric_all_stage0_active_o)))
         for source in range(NUM_PORTS):
             if bench.rng.random() < load / 6:
                 dest = bench.rng.randrange(NUM_PORTS)
-                active = (get_bits(bench.dut.fabric_all_stagem_active_o) >> (source // 2)) & 1
-                enable = (get_bits(bench.dut.fault_fabric_stagem_enable_i) >> (source // 2)) & 1
-                bypass = (get_bits(bench.dut.fault_fabric_stage0_bypass_i) >> (dest // 2)) & 1
-                bypass |= 1 - ((get_bits(bench.dut.fabric_all_stage0_active_o) >> (dest // 2)) & 1)
-                path = bench.rng.randrange(2) if (active and enable) else 0
+                exchange = ((stagem_active & stagem_enable) >> (source // 2)) & 1
+                path = bench.rng.randrange(2) if exchange else 0
                 if source in bench.straight_only:
                     path = 0
-                if bypass:
+                if (stage0_bypass >> (dest // 2)) & 1:
                     # Stage m must take over bit 0 ahead of the bypassed stage-0 box.
                     path = (source ^ dest) & 1
-                    if path and not (active and enable):
+                    if path and not exchange:
                         continue
                 ack = bench.rng.random() < ack_share
                 bench.packet(source, dest, bench.rng.randint(1, 16), path=path, ack=ack)
         await bench.run(1)
 
 
+# SWITCHING UNDER RANDOM TRAFFIC
 @cocotb.test()
 async def drained_switching_under_traffic(dut):
     """Stage-m enable and stage-0 re-enable switch at worm boundaries and lose nothing."""
     bench = Bench(dut, 2)
     bench.pop_chance = 0.7
-    await bench.start(stagem_enable=0, stage0_bypass=0b0100)
+    await bench.start(stagem_enable=0, stage0_bypass=boxes(2))
     await random_traffic(bench, 300)
-    dut.fault_fabric_stagem_enable_i.value = 0b1011
+    dut.fault_fabric_stagem_enable_i.value = all_boxes_but(2)
     await random_traffic(bench, 300)
     dut.fault_fabric_stage0_bypass_i.value = 0
     await random_traffic(bench, 300)
     await bench.settle()
-    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1011
-    assert get_bits(dut.fabric_all_stage0_active_o) == 0b1111
+    assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(2)
+    assert get_bits(dut.fabric_all_stage0_active_o) == ALL_BOXES
     bench.check_delivery()
     assert sum(rx.aborted for rx in bench.rx) == 0, "aborted worm without a dead component"
     assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
@@ -379,19 +482,17 @@ async def dead_box_bypass_under_traffic(dut):
     aborted, receivers never overflow, and traffic afterwards is delivered whole."""
     bench = Bench(dut, 3)
     bench.pop_chance = 0.5
-    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
     await random_traffic(bench, 400, load=0.6)
-    dut.fault_fabric_stage0_bypass_i.value = 0b0010
-    dut.fault_fabric_stagem_enable_i.value = 0b1101
-    dut.fault_fabric_stagem_fault_i.value = 0b0010
+    dut.fault_fabric_stage0_bypass_i.value = boxes(1)
+    dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1)
+    dut.fault_fabric_stagem_fault_i.value = boxes(1)
     await random_traffic(bench, 400, load=0.6)
     await bench.settle()
-    assert get_bits(dut.fabric_all_stage0_active_o) == 0b1101
-    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1101
+    assert get_bits(dut.fabric_all_stage0_active_o) == all_boxes_but(1)
+    assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1)
     bench.check_delivery(allow_loss=True)
-    bench.sent = {}
-    for rx in bench.rx:
-        rx.packets = []
+    bench.forget_delivered()
     await random_traffic(bench, 300)
     await bench.settle()
     bench.check_delivery()
@@ -400,19 +501,20 @@ async def dead_box_bypass_under_traffic(dut):
 @cocotb.test()
 async def dead_stage0_with_full_receiver(dut):
     """A stage-0 box is bypassed while the ports behind it hold full FIFOs that came
-    through it. The new sender must not send until those FIFOs are empty."""
+    through it. The new sender must not send until those FIFOs are empty. Every port
+    sends into the two stalled ports, about 48 data packets in all."""
     bench = Bench(dut, 5)
-    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
     bench.pop_override = {2: 0.0, 3: 0.0}
-    for _ in range(6):
-        for source in range(8):
-            bench.packet(source, 2 + (source & 1), 12, path=(source ^ (2 + (source & 1))) & 1)
-            bench.packet(source, 2 + (source & 1), 1, path=(source ^ (2 + (source & 1))) & 1,
-                         ack=True)
+    for _ in range(max(1, 48 // NUM_PORTS)):
+        for source in range(NUM_PORTS):
+            dest = 2 + (source & 1)
+            bench.packet(source, dest, 12, path=(source ^ dest) & 1)
+            bench.packet(source, dest, 1, path=(source ^ dest) & 1, ack=True)
     await bench.run(120)
-    dut.fault_fabric_stage0_bypass_i.value = 0b0010
+    dut.fault_fabric_stage0_bypass_i.value = boxes(1)
     await bench.run(60)
-    assert get_bits(dut.fabric_all_stage0_active_o) == 0b1101
+    assert get_bits(dut.fabric_all_stage0_active_o) == all_boxes_but(1)
     assert get_bits(dut.fabric_fault_switch_done_o) == 0, "switched before the FIFOs drained"
     bench.pop_override = {2: 0.2, 3: 0.2}
     await bench.settle(limit=20000)
@@ -421,10 +523,17 @@ async def dead_stage0_with_full_receiver(dut):
     bench.check_delivery(allow_loss=True)
 
 
+# DRAIN AND MULTICAST PRESENCE
+REGION_BASE = NUM_PORTS // 2
+REGION_MASK = NUM_PORTS // 2 - 1
+REGION = range(REGION_BASE, NUM_PORTS)
+
+
 @cocotb.test()
 async def drain_and_multicast_presence(dut):
-    """Drained never reads high while a flit of the region is in flight; multicast
-    presence covers a multicast worm from injection to the last port FIFO."""
+    """Drained never reads high while a flit of the region (the upper half) is in flight,
+    and the idle lower half reads drained throughout. Multicast presence covers a
+    multicast to the whole upper half from injection to the last port FIFO."""
     bench = Bench(dut, 4)
     bench.pop_chance = 0.6
     await bench.start(stagem_enable=0)
@@ -432,45 +541,46 @@ async def drain_and_multicast_presence(dut):
     violations = []
 
     def monitor(bench):
-        sent = sum(bench.tx[p].sent_flits for p in range(4, 8))
-        popped = sum(bench.rx[p].popped_flits for p in range(4, 8))
+        sent = sum(bench.tx[p].sent_flits for p in REGION)
+        popped = sum(bench.rx[p].popped_flits for p in REGION)
         history.append(sent > popped)
         drained = get_bits(bench.dut.fabric_part_drained_o)
         if drained and len(history) >= 5 and (history[-4] or history[-5]):
             violations.append(bench.cycle)
 
-    # Region {4..7} (base 4, mask 3) with traffic only inside it
-    dut.part_fabric_region_base_i.value = 4
-    dut.part_fabric_region_mask_i.value = 3
+    # Traffic only inside the region, one packet every ten cycles on average
+    dut.part_fabric_region_base_i.value = REGION_BASE
+    dut.part_fabric_region_mask_i.value = REGION_MASK
     bench.monitors.append(monitor)
     busy_cycles = 0
     for _ in range(600):
         if bench.rng.random() < 0.1:
-            bench.packet(bench.rng.randrange(4, 8), bench.rng.randrange(4, 8),
+            bench.packet(bench.rng.choice(REGION), bench.rng.choice(REGION),
                          bench.rng.randint(1, 16))
         await bench.run(1)
         busy_cycles += 1 - get_bits(dut.fabric_part_drained_o)
     await bench.settle()
     assert get_bits(dut.fabric_part_drained_o) == 1, "idle region not drained"
-    assert busy_cycles > 100, "region never read busy under traffic"
+    assert 100 < busy_cycles < 600, f"region read busy for {busy_cycles} of 600 cycles"
     bench.check_delivery()
 
-    # The idle half {0..3} reads drained throughout traffic in {4..7}.
+    # The idle lower half reads drained throughout traffic in the upper half
     bench.monitors.clear()
     dut.part_fabric_region_base_i.value = 0
     await bench.run(6)
     for _ in range(200):
         if bench.rng.random() < 0.2:
-            bench.packet(bench.rng.randrange(4, 8), bench.rng.randrange(4, 8), 8)
+            bench.packet(bench.rng.choice(REGION), bench.rng.choice(REGION), 8)
         await bench.run(1)
         assert get_bits(dut.fabric_part_drained_o) == 1, "idle region read busy"
     await bench.settle()
 
-    # Multicast from 5 to the subcube {4..7}. While a member still waits for a flit that
-    # port 5 has put on its injection link, and that has not reached the member's ejection
-    # link, presence must read high in the next cycle.
-    words = bench.packet(5, 4, 10, bcast=0b011)
-    sent_base = bench.tx[5].sent_flits
+    # Multicast from the second port of the region to all of it. While a member still
+    # waits for a flit that the source has put on its injection link, and that has not
+    # reached the member's ejection link, presence must read high in the next cycle.
+    source = REGION_BASE + 1
+    words = bench.packet(source, REGION_BASE, 10, bcast=REGION_MASK)
+    sent_base = bench.tx[source].sent_flits
     pushed_base = [bench.rx[p].pushed_flits for p in range(NUM_PORTS)]
     state = {"in_fabric": False, "seen": 0}
     missed = []
@@ -482,21 +592,22 @@ async def drain_and_multicast_presence(dut):
         state["seen"] += 1 if present else 0
         eject = get_bits(bench.dut.fabric_rx_flit_o)
         arrived = min(bench.rx[p].pushed_flits - pushed_base[p]
-                      + ((eject >> (FLIT_BITS * p + 38)) & 1) for p in range(4, 8))
-        state["in_fabric"] = bench.tx[5].sent_flits - sent_base > arrived
+                      + ((eject >> (FLIT_BITS * p + VALID_BIT)) & 1) for p in REGION)
+        state["in_fabric"] = bench.tx[source].sent_flits - sent_base > arrived
 
     bench.monitors.append(presence_monitor)
     await bench.run(80)
     bench.monitors.clear()
     await bench.settle()
     delivered = bench.delivered()
-    assert sorted(delivered.get(words, [])) == [4, 5, 6, 7], "multicast not delivered"
+    assert sorted(delivered.get(words, [])) == list(REGION), "multicast not delivered"
     assert state["seen"] > 0, "multicast presence never seen"
     assert not missed, f"multicast in the fabric but not present at cycles {missed[:5]}"
     assert get_bits(dut.fabric_part_mcast_present_o) == 0, "presence stuck after delivery"
     assert not violations, f"drained read high with flits in flight at cycles {violations[:5]}"
 
 
+# FIREWALL
 @cocotb.test()
 async def forced_link_reaches_firewall(dut):
     """A head forced onto a public link signal reaches the next box: an exchange head
@@ -509,21 +620,22 @@ async def forced_link_reaches_firewall(dut):
     await bench.run(4)
     # Head on stage-2 output link 0 (label 0 carries d2 = 0, s1 = 0, s0 = 0) from source 0
     # to destination 2, which needs the stage-1 exchange.
-    flit = make_flit(VC_DATA, 1, 1, 0, header(2, 0))
-    await FallingEdge(dut.clk_i)
-    dut.g_tap[2].g_link[0].tap_flit.value = Force(flit)
-    await FallingEdge(dut.clk_i)
-    dut.g_tap[2].g_link[0].tap_flit.value = Release()
-    pulses = 0
-    for _ in range(10):
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        firewall = get_bits(dut.fabric_csr_firewall_o)
-        pulses += bin(firewall).count("1")
+    link = tap_flit(dut, 2, 0)
+    pulses = []
+
+    def monitor(bench):
+        firewall = get_bits(bench.dut.fabric_csr_firewall_o)
         if firewall:
-            assert firewall == 1 << (2 * NUM_BOXES), f"firewall bits {firewall:#x}"
-    assert pulses == 1, f"{pulses} firewall pulses"
-    assert all(not rx.fifo[VC_DATA] for rx in bench.rx), "forced head passed the firewall"
+            pulses.append(firewall)
+
+    bench.monitors.append(monitor)
+    await FallingEdge(dut.clk_i)
+    link.value = Force(make_flit(VC_DATA, 1, 1, 0, header(2, 0)))
+    await FallingEdge(dut.clk_i)
+    link.value = Release()
+    await bench.run(12)
+    assert pulses == [1 << (2 * NUM_BOXES)], f"firewall bits {[hex(p) for p in pulses]}"
+    assert sum(rx.pushed_flits for rx in bench.rx) == 0, "forced head passed the firewall"
 
 
 # LINK SWITCHING UNDER LONG WORMS
@@ -555,11 +667,13 @@ class ResyncReleaseMonitor:
                     self.violations.append((bench.cycle, port))
             self.resync_last[port] = resync
             level_rsp = get_bits(dut.link_rsp[LOG_PORTS][port])
-            level_flit = unpack_flit(get_bits(dut.link_flit[LOG_PORTS][port]))
+            level_flit = get_bits(dut.link_flit[LOG_PORTS][port])
             port_rsp = field(rsp_all, port, RSP_BITS)
-            inject = unpack_flit(field(inject_all, port, FLIT_BITS))
-            self.quiet[port].append(((level_rsp >> 2) & 3) == 3 and not level_flit["valid"]
-                                    and ((port_rsp >> 2) & 3) == 3 and not inject["valid"])
+            inject = field(inject_all, port, FLIT_BITS)
+            self.quiet[port].append(((level_rsp >> 2) & 3) == 3
+                                    and not (level_flit >> VALID_BIT) & 1
+                                    and ((port_rsp >> 2) & 3) == 3
+                                    and not (inject >> VALID_BIT) & 1)
 
     def check(self):
         assert self.releases > 0, "no port left resync, the rule was never exercised"
@@ -603,7 +717,7 @@ async def switch_in_at_every_worm_phase(dut):
     bench = Bench(dut, 7)
     bench.idle_chance = 0.4
     bench.pop_chance = 0.6
-    await bench.start(stagem_enable=0b1110, stage0_bypass=0)
+    await bench.start(stagem_enable=all_boxes_but(0), stage0_bypass=0)
     monitor = ResyncReleaseMonitor(dut)
     bench.monitors.append(monitor)
     sent_order = {}
@@ -616,31 +730,32 @@ async def switch_in_at_every_worm_phase(dut):
         bench.idle_chance = idle
         bench.pop_chance = pop
         for offset in phases:
-            queue_worms(bench, sent_order, sources, (4, 5, 6, 7), 3, lambda s, d: 0)
+            queue_worms(bench, sent_order, sources, top_ports(4), 3, lambda s, d: 0)
             await run_until_worm_open(bench, 0)
             await bench.run(offset)
-            dut.fault_fabric_stagem_enable_i.value = 0b1111
+            dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
             await bench.settle()
-            assert get_bits(dut.fabric_all_stagem_active_o) == 0b1111, "stage-m box 0 not in"
-            dut.fault_fabric_stagem_enable_i.value = 0b1110
+            assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES, "stage-m box 0 not in"
+            dut.fault_fabric_stagem_enable_i.value = all_boxes_but(0)
             await bench.settle()
-            assert get_bits(dut.fabric_all_stagem_active_o) == 0b1110, "stage-m box 0 not out"
+            assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(0), (
+                "stage-m box 0 not out")
 
     # Stage-0 box 2 (ports 4 and 5) returns, stage m takes over bit 0 while it is out
     bench.idle_chance = 0.4
     bench.pop_chance = 0.6
-    dut.fault_fabric_stagem_enable_i.value = 0b1111
+    dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
     await bench.settle()
     for offset in phases:
-        dut.fault_fabric_stage0_bypass_i.value = 0b0100
+        dut.fault_fabric_stage0_bypass_i.value = boxes(2)
         await bench.settle()
-        assert get_bits(dut.fabric_all_stage0_active_o) == 0b1011, "stage-0 box 2 in"
+        assert get_bits(dut.fabric_all_stage0_active_o) == all_boxes_but(2), "stage-0 box 2 in"
         queue_worms(bench, sent_order, (0, 3, 6), (4, 5), 3, lambda s, d: (s ^ d) & 1)
         await run_until_worm_open(bench, 0)
         await bench.run(offset)
         dut.fault_fabric_stage0_bypass_i.value = 0
         await bench.settle()
-        assert get_bits(dut.fabric_all_stage0_active_o) == 0b1111, "stage-0 box 2 not back"
+        assert get_bits(dut.fabric_all_stage0_active_o) == ALL_BOXES, "stage-0 box 2 not back"
 
     bench.check_delivery()
     check_order(bench, sent_order)
@@ -657,32 +772,32 @@ async def dead_stagem_resync_release(dut):
     bench = Bench(dut, 8)
     bench.idle_chance = 0.2
     bench.pop_chance = 0.7
-    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
     monitor = ResyncReleaseMonitor(dut)
     bench.monitors.append(monitor)
     sent_order = {}
+    dests = (0, 1) + top_ports(2)
     for offset in range(0, 20, 3):
-        queue_worms(bench, sent_order, (2, 3), (0, 1, 6, 7), 2, lambda s, d: 0)
+        queue_worms(bench, sent_order, (2, 3), dests, 2, lambda s, d: 0)
         await run_until_worm_open(bench, 2)
         await bench.run(offset)
-        dut.fault_fabric_stagem_enable_i.value = 0b1101
-        dut.fault_fabric_stagem_fault_i.value = 0b0010
+        dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1)
+        dut.fault_fabric_stagem_fault_i.value = boxes(1)
         await bench.settle()
-        assert get_bits(dut.fabric_all_stagem_active_o) == 0b1101, "stage-m box 1 not out"
-        dut.fault_fabric_stagem_enable_i.value = 0b1111
+        assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1), (
+            "stage-m box 1 not out")
+        dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
         dut.fault_fabric_stagem_fault_i.value = 0
         await bench.settle()
-        assert get_bits(dut.fabric_all_stagem_active_o) == 0b1111, "stage-m box 1 not in"
+        assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES, "stage-m box 1 not in"
     assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
     bench.check_delivery(allow_loss=True)
     check_order(bench, sent_order)
     monitor.check()
 
-    bench.sent = {}
-    for rx in bench.rx:
-        rx.packets = []
+    bench.forget_delivered()
     sent_order = {}
-    queue_worms(bench, sent_order, (2, 3), (0, 1, 6, 7), 2, lambda s, d: 0)
+    queue_worms(bench, sent_order, (2, 3), dests, 2, lambda s, d: 0)
     await bench.settle()
     bench.check_delivery()
     check_order(bench, sent_order)
@@ -700,28 +815,28 @@ async def switch_cycle_cuts_both_paths(dut):
 
     def monitor(bench):
         resync = get_bits(bench.dut.fabric_tx_resync_o) & 1
-        inject = unpack_flit(get_bits(bench.dut.tx_fabric_flit_i) & ((1 << FLIT_BITS) - 1))
-        level = unpack_flit(get_bits(bench.dut.link_flit[LOG_PORTS][0]))
-        if resync and not state["resync_last"] and inject["valid"]:
+        inject = get_bits(bench.dut.tx_fabric_flit_i) & FLIT_MASK
+        level = get_bits(bench.dut.link_flit[LOG_PORTS][0])
+        if resync and not state["resync_last"] and (inject >> VALID_BIT) & 1:
             state["hits"] += 1
-            if level["valid"]:
+            if (level >> VALID_BIT) & 1:
                 state["leaks"].append(bench.cycle)
         state["resync_last"] = resync
 
     bench.monitors.append(monitor)
     for delay in range(12):
-        dut.fault_fabric_stagem_enable_i.value = 0b0001
+        dut.fault_fabric_stagem_enable_i.value = boxes(0)
         await bench.run(delay)
         bench.tx[0].tail_request = True
         await bench.settle()
-        assert get_bits(dut.fabric_all_stagem_active_o) == 0b0001, "stage-m box 0 not in"
+        assert get_bits(dut.fabric_all_stagem_active_o) == boxes(0), "stage-m box 0 not in"
         dut.fault_fabric_stagem_enable_i.value = 0
         await bench.settle()
     assert state["hits"] > 0, "no tail met the first resync cycle, the cut was not exercised"
     assert not state["leaks"], f"flit crossed the cut at cycles {state['leaks']}"
 
     words = bench.packet(0, 5, 16)
-    dut.fault_fabric_stagem_enable_i.value = 0b0001
+    dut.fault_fabric_stagem_enable_i.value = boxes(0)
     await bench.settle()
     assert words in bench.delivered(), "packet after the sweep not delivered"
     bench.check_delivery()
@@ -738,6 +853,10 @@ def exchange_queued(bench, ports):
     return False
 
 
+def hold_bits(ports, vcs):
+    return sum(1 << (2 * port + vc) for port in ports for vc in vcs)
+
+
 @cocotb.test()
 async def healthy_stagem_leave_under_traffic(dut):
     """Stage-m boxes whose enable falls with no fault declared leave the path at a worm
@@ -746,36 +865,38 @@ async def healthy_stagem_leave_under_traffic(dut):
     is declared while such a box still drains behind stalled receivers cuts it at once."""
     bench = Bench(dut, 10)
     bench.pop_chance = 0.7
-    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
     monitor = ResyncReleaseMonitor(dut)
     bench.monitors.append(monitor)
     sent_order = {}
+    dests = (0, 1) + top_ports(2)
 
     # Random traffic over both paths, then boxes 1 and 2 leave
     await random_traffic(bench, 300, load=0.5)
     bench.straight_only = {2, 3, 4, 5}
     while exchange_queued(bench, bench.straight_only):
         await random_traffic(bench, 1, load=0.5)
-    dut.fault_fabric_stagem_enable_i.value = 0b1001
+    dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1, 2)
     await random_traffic(bench, 400, load=0.5)
     await bench.settle()
-    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1001, "boxes 1 and 2 not out"
-    dut.fault_fabric_stagem_enable_i.value = 0b1111
+    assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1, 2), (
+        "boxes 1 and 2 not out")
+    dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
     await random_traffic(bench, 200, load=0.5)
     await bench.settle()
-    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1111, "boxes 1 and 2 not back"
+    assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES, "boxes 1 and 2 not back"
 
     # Box 1 leaves at every phase of a 16-beat worm, with gaps and back-pressure
     bench.idle_chance = 0.3
     bench.pop_chance = 0.6
     for offset in range(0, 20, 2):
-        queue_worms(bench, sent_order, (2, 3), (0, 1, 6, 7), 2, lambda s, d: 0)
+        queue_worms(bench, sent_order, (2, 3), dests, 2, lambda s, d: 0)
         await run_until_worm_open(bench, 2)
         await bench.run(offset)
-        dut.fault_fabric_stagem_enable_i.value = 0b1101
+        dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1)
         await bench.settle()
-        assert get_bits(dut.fabric_all_stagem_active_o) == 0b1101, "box 1 not out"
-        dut.fault_fabric_stagem_enable_i.value = 0b1111
+        assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1), "box 1 not out"
+        dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
         await bench.settle()
     bench.check_delivery()
     check_order(bench, sent_order)
@@ -788,13 +909,15 @@ async def healthy_stagem_leave_under_traffic(dut):
     bench.pop_override = {0: 0.0, 1: 0.0}
     queue_worms(bench, sent_order, (2, 3), (0, 1), 3, lambda s, d: 0)
     await bench.run(60)
-    dut.fault_fabric_stagem_enable_i.value = 0b1101
+    dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1)
     await bench.run(40)
-    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1111, "box left before draining"
-    assert get_bits(dut.fabric_tx_hold_o) & 0xF0 == 0x50, "ports 2 and 3 not held on data"
-    dut.fault_fabric_stagem_fault_i.value = 0b0010
+    assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES, "box left before draining"
+    held = get_bits(dut.fabric_tx_hold_o) & hold_bits((2, 3), (VC_DATA, VC_ACK))
+    assert held == hold_bits((2, 3), (VC_DATA,)), "ports 2 and 3 not held on data"
+    dut.fault_fabric_stagem_fault_i.value = boxes(1)
     await bench.run(3)
-    assert get_bits(dut.fabric_all_stagem_active_o) == 0b1101, "declared fault did not cut"
+    assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1), (
+        "declared fault did not cut")
     bench.pop_override = {}
     await bench.settle()
     assert sum(bench.rx[p].aborted for p in (0, 1)) > 0, "cut worm not closed as aborted"
@@ -803,21 +926,28 @@ async def healthy_stagem_leave_under_traffic(dut):
 
 
 # PREVIOUS-GENERATION PRESENCE
+PART_PORTS = NUM_PORTS // 2
+PART_BITS = (1 << PART_PORTS) - 1
+
+
+def gen_vector(gens):
+    return sum(gens[port // PART_PORTS] << (2 * port) for port in range(NUM_PORTS))
+
+
 @cocotb.test()
 async def previous_generation_presence(dut):
-    """Ports 0-3 and 4-7 run as two partitions with their own generations, the other
-    ports stay idle at generation 0. A head that
-    carries the generation before its partition's own must be reported from the cycle
-    after it is put on the injection link until it has left the ejection link, also
-    when a bump makes the heads in flight stale, and no bit may read high more than
-    four cycles after the last such head has left or later than three cycles after a
+    """The two halves of the fabric run as two partitions with their own generations. A
+    head that carries the generation before its partition's own must be reported from the
+    cycle after it is put on the injection link until it has left the ejection link, also
+    when a bump makes the heads in flight stale, and no bit may read high more than four
+    cycles after the last such head has left or later than three cycles after a
     generation change."""
     bench = Bench(dut, 11)
     bench.pop_chance = 0.5
-    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
     gens = [2, 1]
-    dut.fault_fabric_gen_i.value = sum(gens[p // 4] << (2 * p) for p in range(8))
-    heads = {}
+    dut.fault_fabric_gen_i.value = gen_vector(gens)
+    heads = ({}, {})
     gen_changed = {"cycle": 0}
     misses = []
     spurious = []
@@ -828,20 +958,29 @@ async def previous_generation_presence(dut):
         gen_all = get_bits(bench.dut.fault_fabric_gen_i)
         t = bench.cycle
         for part in (0, 1):
-            current = (gen_all >> (8 * part)) & 3
+            current = (gen_all >> (2 * PART_PORTS * part)) & 3
             previous = (current - 1) & 3
-            bits = (stale >> (4 * part)) & 0xF
+            bits = (stale >> (PART_PORTS * part)) & PART_BITS
             must = False
             may = False
-            for data, (source, dest, gen) in heads.items():
-                if source // 4 != part or gen != previous or data not in bench.inject_cycle:
+            done = []
+            for data, (dest, gen) in heads[part].items():
+                injected = bench.inject_cycle.get(data)
+                if injected is None:
                     continue
-                injected = bench.inject_cycle[data]
                 arrived = bench.arrive_cycle.get((dest, data))
+                if arrived is not None and arrived < t - 4:
+                    done.append(data)
+                    continue
+                if gen != previous:
+                    continue
                 if injected <= t - 1 and arrived is None:
                     must = True
-                if injected <= t and (arrived is None or arrived >= t - 4):
+                if injected <= t:
                     may = True
+            # A head that left more than four cycles ago cannot make the bit read high.
+            for data in done:
+                del heads[part][data]
             if must:
                 seen["high"] += 1
                 if not bits:
@@ -855,23 +994,23 @@ async def previous_generation_presence(dut):
 
     async def traffic(cycles, stale_share):
         for _ in range(cycles):
-            for source in range(8):
+            for source in range(NUM_PORTS):
                 if bench.rng.random() < 0.06:
-                    part = source // 4
-                    dest = 4 * part + bench.rng.randrange(4)
+                    part = source // PART_PORTS
+                    dest = PART_PORTS * part + bench.rng.randrange(PART_PORTS)
                     gen = gens[part]
                     if part == 0 and bench.rng.random() < stale_share:
                         gen = (gen - 1) & 3
                     ack = bench.rng.random() < 0.3
                     words = bench.packet(source, dest, bench.rng.randint(1, 16),
                                          path=bench.rng.randrange(2), ack=ack, gen=gen)
-                    heads[words[0]] = (source, dest, gen)
+                    heads[part][words[0]] = (dest, gen)
             await bench.run(1)
 
     await traffic(400, 0.3)
     # Bump partition 0 with current heads in flight, they become the stale ones
     gens[0] = 3
-    dut.fault_fabric_gen_i.value = sum(gens[p // 4] << (2 * p) for p in range(8))
+    dut.fault_fabric_gen_i.value = gen_vector(gens)
     gen_changed["cycle"] = bench.cycle + 1
     await traffic(300, 0.0)
     await bench.settle()
@@ -893,28 +1032,33 @@ async def overflow_event_on_full_fifo(dut):
     bench.pop_override = {0: 0.0}
     words = bench.packet(0, 0, 16)
     await bench.run(80)
-    # Port 0 stalls, so the worm fills every data FIFO on its path. Stage-2 output link 0
-    # feeds input 0 of stage-1 box 0.
-    await FallingEdge(dut.clk_i)
-    dut.g_tap[2].g_link[0].tap_flit.value = Force(make_flit(VC_DATA, 0, 0, 0, 0x5A5A5A5A))
-    await FallingEdge(dut.clk_i)
-    dut.g_tap[2].g_link[0].tap_flit.value = Release()
+    # Port 0 stalls, so the worm fills every data FIFO from the port back to stage 2 at
+    # least. Stage-2 output link 0 feeds input 0 of stage-1 box 0.
+    fifo_count = get_bits(scope(dut, "g_stage[1]", "g_box[0]").in_fifo_count)
+    assert fifo_count & 0x7 == DEPTH[VC_DATA], f"stage-1 box 0 input FIFO holds {fifo_count}"
+    link = tap_flit(dut, 2, 0)
     events = []
     statuses = []
-    for _ in range(6):
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        event_all = get_bits(dut.fabric_fault_event_o)
+
+    def monitor(bench):
+        event_all = get_bits(bench.dut.fabric_fault_event_o)
         for level in range(LOG_PORTS + 1):
             for label in range(NUM_PORTS):
-                if (event_all >> (4 * (level * NUM_PORTS + label))) & 1:
+                if (event_all >> (EVENT_BITS * (level * NUM_PORTS + label))) & 1:
                     events.append((level, label))
-        status = get_bits(dut.fabric_csr_overflow_o)
+        status = get_bits(bench.dut.fabric_csr_overflow_o)
         if status:
             statuses.append(status)
+
+    bench.monitors.append(monitor)
+    await FallingEdge(dut.clk_i)
+    link.value = Force(make_flit(VC_DATA, 0, 0, 0, 0x5A5A5A5A))
+    await FallingEdge(dut.clk_i)
+    link.value = Release()
+    await bench.run(8)
     assert events == [(2, 0)], f"overflow events {events}"
     assert statuses == [1 << (2 * NUM_BOXES)], f"overflow status {statuses}"
-    await RisingEdge(dut.clk_i)
+    bench.monitors.clear()
     bench.pop_override = {}
     await bench.settle()
     assert words in bench.delivered(), "worm behind the dropped flit not delivered"
@@ -929,12 +1073,12 @@ async def dead_link_purge_and_return(dut):
     full, checked by the credit-conservation assertions, and carries traffic again."""
     bench = Bench(dut, 13)
     bench.pop_chance = 0.7
-    await bench.start(stagem_enable=0b1111, stage0_bypass=0)
-    dead_label = 0b000
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
+    dead_level, dead_label = 2, 0
     crossing = set()
 
-    def level2_label(source, dest, path):
-        return (dest & ~0b011 & (NUM_PORTS - 1)) | (source & 0b010) | ((source ^ path) & 1)
+    def crosses(source, dest, path):
+        return stage_link(source, dest, dead_level, LOG_PORTS, bool(path)) == dead_label
 
     async def traffic(cycles, avoid):
         for _ in range(cycles):
@@ -942,12 +1086,12 @@ async def dead_link_purge_and_return(dut):
                 if bench.rng.random() < 0.05:
                     dest = bench.rng.randrange(NUM_PORTS)
                     path = bench.rng.randrange(2)
-                    if avoid and level2_label(source, dest, path) == dead_label:
+                    if avoid and crosses(source, dest, path):
                         continue
                     ack = bench.rng.random() < 0.3
                     words = bench.packet(source, dest, bench.rng.randint(1, 16), path=path,
                                          ack=ack)
-                    if level2_label(source, dest, path) == dead_label:
+                    if crosses(source, dest, path):
                         crossing.add(words)
             await bench.run(1)
 
@@ -958,19 +1102,19 @@ async def dead_link_purge_and_return(dut):
     crossing.add(bench.packet(0, 1, 16))
     await run_until_worm_open(bench, 0)
     await bench.run(30)
-    dut.fault_fabric_dead_i.value = 1 << (2 * NUM_PORTS + dead_label)
+    dut.fault_fabric_dead_i.value = 1 << (dead_level * NUM_PORTS + dead_label)
     await bench.run(20)
     bench.pop_override = {}
     await traffic(300, avoid=True)
     await bench.settle()
     missing = bench.check_delivery(allow_loss=True)
-    assert set(missing) <= crossing, "a packet that avoids the dead link was lost"
+    lost = [words for words in missing if words not in crossing]
+    assert not lost, (f"{len(lost)} packets that avoid the dead link were lost, "
+                      f"heads {[hex(words[0]) for words in lost[:5]]}")
     assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
 
     # The mark clears, traffic over the link again
-    bench.sent = {}
-    for rx in bench.rx:
-        rx.packets = []
+    bench.forget_delivered()
     dut.fault_fabric_dead_i.value = 0
     crossing.clear()
     await traffic(400, avoid=False)
