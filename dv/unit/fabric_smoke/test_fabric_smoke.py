@@ -502,10 +502,11 @@ async def dead_box_bypass_under_traffic(dut):
 async def dead_stage0_with_full_receiver(dut):
     """A stage-0 box is bypassed while the ports behind it hold full FIFOs that came
     through it. The new sender must not send until those FIFOs are empty. Every port
-    sends into the two stalled ports, about 48 data packets in all."""
+    sends 12-beat packets and acknowledgments into the two stalled ports."""
     bench = Bench(dut, 5)
     await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
     bench.pop_override = {2: 0.0, 3: 0.0}
+    # At least 48 data packets, so the FIFOs on both paths are full.
     for _ in range(max(1, 48 // NUM_PORTS)):
         for source in range(NUM_PORTS):
             dest = 2 + (source & 1)
