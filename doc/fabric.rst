@@ -260,39 +260,89 @@ clears ``u_fabric.u_fabric_chk.credit_check_enable`` for that time.
 Smoke test
 ==========
 
-``dv/unit/fabric_smoke`` builds the 64-port fabric with real boxes and both checkers and
-runs thirteen cocotb tests against Python port models (``python3
+``dv/unit/fabric_smoke`` builds the fabric at the shipped size of 64 ports with real boxes
+and both checkers and runs thirteen cocotb tests against Python port models (``python
 dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). ``make test``
-runs it beside the top-level tests. ``uk_box`` is a Verilator hierarchical block, so
-the 224 boxes share one compiled model (see ``doc/verification.rst``).
+runs it beside the top-level tests. ``uk_box`` is a Verilator hierarchical block, so the
+224 boxes share one compiled model.
 
-- Zero-load head latency over a set of pairs that crosses every box straight and
-  exchanged, with stage m bypassed and enabled.
-- Enabling stage-m boxes and returning a stage-0 box under random traffic, with nothing
-  lost, duplicated, aborted or misrouted.
-- Cutting a faulty stage-m box and bypassing a stage-0 box under traffic, then clean
-  delivery.
-- Bypassing a stage-0 box while the ports behind it have stopped reading, so their FIFOs
-  are full of flits that came through it.
-- Drain of a busy and an idle region, and multicast presence of a subcube multicast.
-- A head forced onto a link into a forced stage-1 box, dropped by the firewall and
-  reported once.
-- A stage-m box switched in, and a stage-0 box returned, at ten phases of a 16-beat worm,
-  with back-pressure and with a gappy sender: every packet whole, once and in order.
-- A faulty stage-m box cut at seven phases, with a monitor that each new sender leaves
-  resync only after its receiver has been empty for two cycles.
-- A watchdog aborted tail swept over twelve delays around the switch: in the switch
-  cycle both paths are cut, so it never reaches the new receiver.
-- Healthy stage-m boxes leaving the path under random traffic and at ten phases of a
-  16-beat worm with nothing lost or aborted, and a fault declared during the drain, which
-  cuts the box.
-- Previous-generation presence in two partitions under traffic and across a bump, against
-  a per-cycle model of which heads are in flight, in both directions (never missed, never
-  high without cause beyond the stated lag).
-- A flit forced onto a link into a full FIFO, reported once as a link overflow event and
-  in the box status.
-- A stage-2 link marked dead under traffic (only packets routed over it are lost) and
-  returned (its sender starts full and carries traffic again).
+Every port has a sender model that obeys credits, hold and resync, and a receiver model
+with one FIFO per VC that fails the test on an overflow or a credit returned above the
+depth. A packet must reach exactly the ports its tag names, whole and once. The links of a
+path come from the reference model, and every box number, mask, region and partition is
+derived from the port count. Acknowledgments are single flits, so the testbench makes each
+one unique through the header fields that no box reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks at 64 ports
+   * - ``zero_load_latency``
+     - 277 pairs, one packet at a time, with stage m bypassed and enabled. The test first
+       checks from the model's links that the pairs cross every box of every stage both
+       straight and exchanged. A head takes two cycles per box, so 12 and 14 cycles.
+   * - ``drained_switching_under_traffic``
+     - random traffic from every port while 31 stage-m boxes enter the path (box 2 stays
+       out) and stage-0 box 2 returns, with nothing lost, duplicated, aborted or misrouted
+   * - ``dead_box_bypass_under_traffic``
+     - stage-m box 1 cut as faulty and stage-0 box 1 bypassed under heavy traffic, then
+       clean delivery
+   * - ``dead_stage0_with_full_receiver``
+     - every port sends into ports 2 and 3, which stop reading, and stage-0 box 1 is
+       bypassed while their FIFOs are full. The switch must wait for them.
+   * - ``drain_and_multicast_presence``
+     - drain of the upper half under traffic (never drained with a flit in flight) and of
+       the idle lower half (always drained), then presence of a multicast to all 32 ports
+       of the upper half
+   * - ``forced_link_reaches_firewall``
+     - an exchange head forced onto stage-2 link 0 into forced stage-1 box 0 is dropped,
+       reported once, and reaches no port
+   * - ``switch_in_at_every_worm_phase``
+     - stage-m box 0 enters, and stage-0 box 2 returns, at ten phases of a 16-beat worm,
+       with back-pressure and with a gappy sender, every packet whole, once and in order
+   * - ``dead_stagem_resync_release``
+     - stage-m box 1 cut at seven phases, and each new sender leaves resync only after
+       its receiver has been empty for two cycles
+   * - ``switch_cycle_cuts_both_paths``
+     - an aborted tail swept over twelve delays around the switch of stage-m box 0 never
+       reaches the new receiver
+   * - ``healthy_stagem_leave_under_traffic``
+     - stage-m boxes 1 and 2 leave under random traffic, box 1 at ten phases of a 16-beat
+       worm, with nothing lost or aborted, and a fault declared during the drain cuts the
+       box
+   * - ``previous_generation_presence``
+     - the two halves run as partitions with their own generations, and a per-cycle model
+       of the heads in flight checks the stale bits both ways across a bump
+   * - ``overflow_event_on_full_fifo``
+     - a flit forced onto stage-2 link 0 into the full input FIFO of stage-1 box 0 is
+       reported once as a link event and in the box status
+   * - ``dead_link_purge_and_return``
+     - stage-2 link 0 marked dead under traffic (only packets routed over it are lost),
+       then returned with its sender full and carrying traffic again
+
+The tests that force a link look up its generate scope by name (``g_tap[2]``, then
+``g_link[0]``), because Verilator names each scope of a generate loop with its index and
+cocotb does not reach it by indexing.
+
+We measured the bench with ``python dv/unit/fabric_smoke/run_smoke.py`` on a shared
+machine with two compile jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - wall time
+   * - build (Verilator and C++)
+     - 5 min 14 s
+   * - thirteen tests
+     - 3 min 46 s
+   * - longest test (``zero_load_latency``)
+     - 61 s
+
+Random traffic sets its load per port, so every link carries the same mean load at any
+port count. The directed switching cases use one or two boxes of each role. The bench has no reset under traffic, and it forces only ``tap_flit``
+(``tap_rsp`` is not forceable in its control file).
 
 An assertion failure stops the simulator, so the tests after it in the same run are
 reported as failed without running.
