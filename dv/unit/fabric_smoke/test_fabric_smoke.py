@@ -32,7 +32,7 @@ RSP_BITS = 6
 EVENT_BITS = 4
 DEPTH = (4, 2)
 VC_DATA, VC_ACK = 0, 1
-VALID_BIT, VC_BIT, HEAD_BIT = 38, 37, 36
+VALID_BIT, HEAD_BIT = 38, 36
 
 
 def boxes(*numbers):
@@ -69,7 +69,8 @@ def unpack_flit(value):
 def header(dest, source, bcast=0, path=0, ack=0, tag=0, gen=0):
     """Header word. An acknowledgment is one flit, so its tag is spread over every field
     that no box reads (number, flags, CRC and space) to keep it unique."""
-    word = (ack << 31) | (dest << 24) | (source << 18) | (path << 11) | ((tag & 0x7F) << 2) | gen
+    word = ((ack << 31) | (dest << 24) | (source << 18) | (path << 11) | ((tag & 0x7F) << 2)
+            | gen)
     if ack:
         return (word | (((tag >> 7) & 0x3F) << 12) | (((tag >> 13) & 3) << 9)
                 | (((tag >> 15) & 1) << 30))
