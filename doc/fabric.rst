@@ -286,8 +286,8 @@ one unique through the header fields that no box reads.
      - random traffic from every port while 31 stage-m boxes enter the path (box 2 stays
        out) and stage-0 box 2 returns, with nothing lost, duplicated, aborted or misrouted
    * - ``dead_box_bypass_under_traffic``
-     - stage-m box 1 cut as faulty and stage-0 box 1 bypassed under heavy traffic, then
-       clean delivery
+     - stage-m box 1 cut as faulty and stage-0 box 1 bypassed under heavy traffic. Only
+       packets from or to ports 2 and 3 may be lost, and later traffic arrives whole.
    * - ``dead_stage0_with_full_receiver``
      - every port sends into ports 2 and 3, which stop reading, and stage-0 box 1 is
        bypassed while their FIFOs are full. The switch must wait for them.

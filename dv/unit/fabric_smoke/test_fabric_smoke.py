@@ -492,7 +492,10 @@ async def dead_box_bypass_under_traffic(dut):
     await bench.settle()
     assert get_bits(dut.fabric_all_stage0_active_o) == all_boxes_but(1)
     assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1)
-    bench.check_delivery(allow_loss=True)
+    # Only worms that start at stage-m box 1 or end at stage-0 box 1 may be lost.
+    lost = [words for words in bench.check_delivery(allow_loss=True)
+            if not ({2, 3} & {(words[0] >> 18) & 0x3F, (words[0] >> 24) & 0x3F})]
+    assert not lost, f"{len(lost)} packets lost away from the dead boxes"
     bench.forget_delivered()
     await random_traffic(bench, 300)
     await bench.settle()
