@@ -29,14 +29,14 @@ Plan review
      - high
      - The hold stops new data worms only. The acknowledgment VC pauses only once the
        data VC is at a boundary with credits home, until its own credits are home.
-     - ``fabric_smoke.drained_switching_under_traffic`` (8 ports); not yet at the top level
+     - ``fabric_smoke.drained_switching_under_traffic``, ``test_review.test_dr1_enable_stagem_under_traffic``
    * - DR-2
      - Stage-0 box {2,3} bypassed while port 2's receiver still holds three flits that
        came through it. The new sender starts with four credits and overflows the FIFO.
      - high
      - After a switch behind a dead component the new sender stays in resync until the
        receiver reports both VC FIFOs empty, then loads its counters full.
-     - ``fabric_smoke.dead_stage0_with_full_receiver`` (8 ports), ``test_box.output_resync``
+     - ``fabric_smoke.dead_stage0_with_full_receiver``, ``test_box.output_resync``, ``test_review.test_dr2_bypass_behind_full_receiver``
    * - DR-3
      - A lost credit is never restored, so the watchdog fires on every idle gap and one
        upset makes a label. A VC bit flip returns a credit on the wrong VC.

@@ -304,14 +304,17 @@ Not covered yet
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` lists 28 deliberate test bugs. They are one-line faults on
+``dv/mutants/mutants.tsv`` lists 38 deliberate test bugs. They are one-line faults on
 lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, each fault taken
 from a fixed list of operators, about half on control lines. The table was committed
 before any run. ``make mutants`` (``dv/mutants/run.py``) applies each to a copy of the
 tree under ``build/mutants`` and runs the test named in its row. A mutant is killed when
 that test fails, through its own checks, an assertion or the cycle watchdog. A build
-error or a wall-clock time-out is no kill. The results of the last run are in the table
-below.
+error or a wall-clock time-out is no kill. A row may name one test of its bench after a
+second colon (``smoke:fault:test_box_inference``). Then only that test runs, through
+``COCOTB_TEST_FILTER``, and its own verdict decides. We name the test that killed the
+row in a full run, which keeps the long benches out of the mutant time. The results of
+the last run are in the table below.
 
 The first run let five mutants live. M09 (the transmitter's oldest-slot choice) is now
 killed by ``test_ni_tx.resend_order_reused_slots`` and ``retry_drop_resync_oldest``, and
@@ -321,9 +324,13 @@ read only with a valid flag that resets to 0. It is waived as equivalent by read
 was not proved with eqy. The table first held 30 rows. M10 (a transmitter copy-selection
 line) and M17 (the receiver's combinational ``tuser`` line, now a flop) left it because
 their lines are gone. Rows whose lines only moved keep their text and test, and
-``run.py`` finds a moved line by its text when it is unique. The fault manager and the
-partition controller have no rows yet. The results below come from one ``make mutants``
-run inside ``.ci/run`` on the RTL of this landing.
+``run.py`` finds a moved line by its text when it is unique. A line whose text appears
+several times keeps its row only with its line number updated. M31 to M40 cover the
+fault manager and the partition controller. M31 clears a table entry that is already
+zero; it is waived as equivalent after a k-induction proof of that invariant with
+SymbiYosys on a scratch copy of ``uk_fault_mgr_table`` at 8 and 64 ports (eqy was not
+run). The results below come from one ``make mutants`` run inside ``.ci/run`` on the RTL
+of this landing.
 
 .. list-table:: Deliberate test bugs and their results (``make mutants``)
    :header-rows: 1

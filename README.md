@@ -46,7 +46,7 @@ targets IHP SG13G2.
 | `dv/sva/` | bound checker modules with the concurrent assertions (`dv/sva/sva.f`) |
 | `dv/model/` | the Python transaction-level reference model and its pytest checks |
 | `dv/tests/top/` | the top-level cocotb tests at 64 ports |
-| `dv/unit/` | unit testbenches of `uk_box` and `uk_ni_tx`, and the units' own tests |
+| `dv/unit/` | unit testbenches of every unit, and the units' own tests |
 | `dv/protocol/` | the Murphi models of the end-to-end protocol |
 | `dv/mutants/` | the mutant table and the scripts that draw and run it |
 | `doc/` | specification (`interface.rst`, `registers.rst`), architecture, unit notes, protocol, verification, synthesis and design review |
@@ -60,17 +60,23 @@ then runs `make lint`, `make elab` and `make test` and closes with `N passed, N 
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `uk_min` at 64 and 8 ports |
+| `make lint` | Verilator `-Wall` on `uk_min` at 8 ports and on each unit alone at 64, slang on `uk_min` at 64 and 8 ports |
 | `make elab` | Yosys through `read_slang`, flattened, checks for latches, loops, undriven and multiply driven nets (8 ports in CI; `ELAB_PORTS=64` for the full size) |
 | `make test` | the top-level tests at 64 ports and every unit testbench |
 | `make test-units` | the unit testbenches alone |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make mutants` | applies every mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make synth` | OpenROAD flow on IHP SG13G2, unit by unit (outside CI, about an hour) |
+| `make synth` | OpenROAD flow on IHP SG13G2, unit by unit (outside CI, about 50 minutes) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, rumur for `make model`,
 and Python with the packages in `dv/requirements.txt` (cocotb 2.1, cocotbext-axi,
 cocotbext-apb).
+
+The port count is the package constant `uk_pkg::NumPorts`, 64 unless the define
+`UK_NUM_PORTS` sets it (`+define+UK_NUM_PORTS=8` in Verilator, `-DUK_NUM_PORTS=8` in
+slang and Yosys). The repeated units have no parameters, so the simulation build compiles
+`uk_box`, `uk_ni_tx` and `uk_ni_rx` once each as Verilator hierarchical blocks
+(`doc/verification.rst`).
 
 ## Measured results
 
