@@ -12,7 +12,8 @@ and stage 0 both implement cube_0. The topology, routing and fault rules follow
 
 There is one clock (``clk_i``, 80 MHz, 12.5 ns) and one asynchronous reset whose release
 is synchronized by ``uk_reset_sync``. The APB4 slave runs on the same clock, so the
-block has no clock crossing. N is a parameter only for proofs (8) and layout (16).
+block has no clock crossing. N is set at build time (the define ``UK_NUM_PORTS``, read
+into ``uk_pkg::NumPorts``) and differs from 64 only for proofs (8) and layout (16).
 
 .. code-block:: text
 

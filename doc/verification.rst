@@ -348,12 +348,12 @@ of this landing.
      - killed
    * - M02
      - box
-     - ``rtl/uk_box_in.sv:340``: ``parity_error_q <= arrive && (frame_bad || (data_bad && accepted));`` to ``parity_error_q <= arrive || (frame_bad || (data_bad && accepted));``
+     - ``rtl/uk_box_in.sv:351``: ``parity_error_q <= arrive && (frame_bad || (data_bad && accepted));`` to ``parity_error_q <= arrive || (frame_bad || (data_bad && accepted));``
      - ``unit:box``
      - killed
    * - M03
      - box
-     - ``rtl/uk_box.sv:146``: ``(owner_q[out_side][vc] == 1'(in_side));`` to ``(owner_q[out_side][vc] != 1'(in_side));``
+     - ``rtl/uk_box.sv:138``: ``(owner_q[out_side][vc] == 1'(in_side));`` to ``(owner_q[out_side][vc] != 1'(in_side));``
      - ``unit:box``
      - killed
    * - M04
@@ -363,123 +363,173 @@ of this landing.
      - killed
    * - M05
      - box
-     - ``rtl/uk_box_in.sv:317``: ``mcast_count_q <= mcast_push ? mcast_count_q + 1'b1 : mcast_count_q - 1'b1;`` to ``mcast_count_q <= mcast_push ? mcast_count_q - 1'b1 : mcast_count_q - 1'b1;``
+     - ``rtl/uk_box_in.sv:328``: ``mcast_count_q <= mcast_push ? mcast_count_q + 1'b1 : mcast_count_q - 1'b1;`` to ``mcast_count_q <= mcast_push ? mcast_count_q - 1'b1 : mcast_count_q - 1'b1;``
      - ``unit:box``
      - killed
    * - M06
      - box
-     - ``rtl/uk_box_in.sv:335``: ``parity_error_q <= 1'b0;`` to ``parity_error_q <= 1'b1;``
+     - ``rtl/uk_box_in.sv:346``: ``parity_error_q <= 1'b0;`` to ``parity_error_q <= 1'b1;``
      - ``unit:box``
      - killed
    * - M07
      - box
-     - ``rtl/uk_box_in.sv:336``: ``misroute_q <= 1'b0;`` to ``misroute_q <= 1'b1;``
+     - ``rtl/uk_box_in.sv:347``: ``misroute_q <= 1'b0;`` to ``misroute_q <= 1'b1;``
      - ``unit:box``
      - killed
    * - M08
      - ni_tx
-     - ``rtl/uk_ni_tx.sv:494``: ``assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;`` to ``assign tx_part_idle_o = slots_all_free || !ack_busy && !ingress_busy && send_idle && mcast_idle;``
+     - ``rtl/uk_ni_tx.sv:477``: ``assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;`` to ``assign tx_part_idle_o = slots_all_free || !ack_busy && !ingress_busy && send_idle && mcast_idle;``
      - ``unit:ni_tx``
      - killed
    * - M09
      - ni_tx
-     - ``rtl/uk_ni_tx_slots.sv:137``: ``if (j != i && members[j] && older[j][i]) begin`` to ``if (j == i && members[j] && older[j][i]) begin``
+     - ``rtl/uk_ni_tx_slots.sv:136``: ``if (j != i && members[j] && older[j][i]) begin`` to ``if (j == i && members[j] && older[j][i]) begin``
      - ``unit:ni_tx``
      - killed
    * - M11
      - ni_tx
-     - ``rtl/uk_ni_tx_path.sv:72``: ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) == '0);`` to ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) != '0);``
+     - ``rtl/uk_ni_tx_path.sv:71``: ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) == '0);`` to ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) != '0);``
      - ``unit:ni_tx``
      - killed
    * - M12
      - ni_tx
-     - ``rtl/uk_ni_tx_slots.sv:418``: ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] + 1'b1;`` to ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] - 1'b1;``
+     - ``rtl/uk_ni_tx_slots.sv:417``: ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] + 1'b1;`` to ``next_seq_q[dest_q[complete_slot_i][LogPorts-1:0]] <= seq_q[complete_slot_i] - 1'b1;``
      - ``unit:ni_tx``
      - killed
    * - M13
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:454``: ``crc_head_load = 1'b1;`` to ``crc_head_load = 1'b0;``
+     - ``rtl/uk_ni_tx_send.sv:453``: ``crc_head_load = 1'b1;`` to ``crc_head_load = 1'b0;``
      - ``unit:ni_tx``
      - killed
    * - M14
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:280``: ``prep_copy_q <= 1'b0;`` to ``prep_copy_q <= 1'b1;``
+     - ``rtl/uk_ni_tx_send.sv:279``: ``prep_copy_q <= 1'b0;`` to ``prep_copy_q <= 1'b1;``
      - ``unit:ni_tx``
      - survived, waived as equivalent (reason above)
    * - M15
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:218``: ``resend_header.retransmit = 1'b1;`` to ``resend_header.retransmit = 1'b0;``
+     - ``rtl/uk_ni_tx_send.sv:217``: ``resend_header.retransmit = 1'b1;`` to ``resend_header.retransmit = 1'b0;``
      - ``unit:ni_tx``
      - killed
    * - M16
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:212``: ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] &&`` to ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] ||``
+     - ``rtl/uk_ni_rx.sv:211``: ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] &&`` to ``assign head_mcast_duplicate = order_mcast_valid_q[head_source_index] ||``
      - ``smoke:ni_rx``
      - killed
    * - M18
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:338``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
+     - ``rtl/uk_ni_rx.sv:337``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
      - ``smoke:ni_rx``
      - killed
    * - M19
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:314``: ``data_pop = 1'b1;`` to ``data_pop = 1'b0;``
+     - ``rtl/uk_ni_rx.sv:313``: ``data_pop = 1'b1;`` to ``data_pop = 1'b0;``
      - ``smoke:ni_rx``
      - killed
    * - M20
      - ni_rx
-     - ``rtl/uk_ni_rx.sv:280``: ``head_fire = 1'b1;`` to ``head_fire = 1'b0;``
+     - ``rtl/uk_ni_rx.sv:279``: ``head_fire = 1'b1;`` to ``head_fire = 1'b0;``
      - ``smoke:ni_rx``
      - killed
    * - M21
      - fabric
-     - ``rtl/uk_fabric.sv:303``: ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] &&`` to ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] ||``
-     - ``smoke:fabric``
+     - ``rtl/uk_fabric.sv:317``: ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] &&`` to ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] ||``
+     - ``smoke:fabric:switch_in_at_every_worm_phase``
      - killed
    * - M22
      - fabric
-     - ``rtl/uk_fabric.sv:561``: ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] && box_counted;`` to ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] || box_counted;``
-     - ``smoke:fabric``
+     - ``rtl/uk_fabric.sv:575``: ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] && box_counted;`` to ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] || box_counted;``
+     - ``smoke:fabric:drain_and_multicast_presence``
      - killed
    * - M23
      - fabric
      - ``rtl/uk_fabric_switch.sv:89``: ``assign quiet        = quiet_now && quiet_q;`` to ``assign quiet        = quiet_now || quiet_q;``
-     - ``smoke:fabric``
+     - ``smoke:fabric:dead_stagem_resync_release``
      - killed
    * - M24
      - fabric
      - ``rtl/uk_fabric_switch.sv:188``: ``connect_d = 1'b1;`` to ``connect_d = 1'b0;``
-     - ``smoke:fabric``
+     - ``smoke:fabric:zero_load_latency``
      - killed
    * - M25
      - fabric
      - ``rtl/uk_fabric_switch.sv:133``: ``connect_d = 1'b0;`` to ``connect_d = 1'b1;``
-     - ``smoke:fabric``
+     - ``smoke:fabric:switch_cycle_cuts_both_paths``
      - killed
    * - M26
      - ctrl
-     - ``rtl/uk_csr.sv:311``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
-     - ``smoke:ctrl``
+     - ``rtl/uk_csr.sv:318``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
+     - ``smoke:ctrl:test_register_header``
      - killed
    * - M27
      - ctrl
-     - ``rtl/uk_csr.sv:226``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
-     - ``smoke:ctrl``
+     - ``rtl/uk_csr.sv:233``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
+     - ``smoke:ctrl:test_register_basics``
      - killed
    * - M28
      - ctrl
-     - ``rtl/uk_csr.sv:292``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
-     - ``smoke:ctrl``
+     - ``rtl/uk_csr.sv:299``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
+     - ``smoke:ctrl:test_register_basics``
      - killed
    * - M29
      - ctrl
-     - ``rtl/uk_csr.sv:300``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
-     - ``smoke:ctrl``
+     - ``rtl/uk_csr.sv:307``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
+     - ``smoke:ctrl:test_register_header``
      - killed
    * - M30
      - ctrl
-     - ``rtl/uk_csr.sv:286``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
-     - ``smoke:ctrl``
+     - ``rtl/uk_csr.sv:293``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
+     - ``smoke:ctrl:test_register_basics``
+     - killed
+   * - M31
+     - fault
+     - ``rtl/uk_fault_mgr_table.sv:207``: ``if (request_queued && request_valid) begin`` to ``if (request_queued || request_valid) begin``
+     - ``smoke:fault:test_box_inference``
+     - survived, waived as equivalent (reason above)
+   * - M32
+     - fault
+     - ``rtl/uk_fault_mgr_table.sv:124``: ``if (held.valid && auto_q[slot-1] && !held.box && (held.stage == StageWidth'(1)) &&`` to ``if (held.valid && auto_q[slot-1] && !held.box && (held.stage != StageWidth'(1)) &&``
+     - ``smoke:fault:test_box_inference``
+     - killed
+   * - M33
+     - fault
+     - ``rtl/uk_fault_mgr.sv:85``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
+     - ``smoke:fault:test_threshold_and_leak``
+     - killed
+   * - M34
+     - fault
+     - ``rtl/uk_fault_mgr_table.sv:104``: ``free_found      = 1'b0;`` to ``free_found      = 1'b1;``
+     - ``smoke:fault:test_ninth_label``
+     - killed
+   * - M35
+     - fault
+     - ``rtl/uk_fault_mgr_table.sv:112``: ``merge_out  = 1'b1;`` to ``merge_out  = 1'b0;``
+     - ``smoke:fault:test_box_inference``
+     - killed
+   * - M36
+     - part
+     - ``rtl/uk_part_ctl_token.sv:104``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
+     - ``smoke:part:test_token``
+     - killed
+   * - M37
+     - part
+     - ``rtl/uk_part_ctl_token.sv:55``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
+     - ``smoke:part:test_token``
+     - killed
+   * - M38
+     - part
+     - ``rtl/uk_part_ctl.sv:183``: ``if (abort || timeout) begin`` to ``if (abort && timeout) begin``
+     - ``smoke:part:test_timeout``
+     - killed
+   * - M39
+     - part
+     - ``rtl/uk_part_ctl_token.sv:61``: ``cooling_q[port]     <= 1'b1;`` to ``cooling_q[port]     <= 1'b0;``
+     - ``smoke:part:test_token``
+     - killed
+   * - M40
+     - part
+     - ``rtl/uk_part_ctl.sv:114``: ``neighbour = port ^ (32'd1 << bit_index);`` to ``neighbour = port ^ ~(32'd1 << bit_index);``
+     - ``smoke:part:test_token``
      - killed
 
 Protocol models
@@ -488,5 +538,8 @@ Protocol models
 The end-to-end protocol is model-checked in Murphi (``make model``, outside CI). What
 each model covers and leaves out, its size and its run time are in ``doc/protocol.rst``.
 The counterexamples the models found are written as directed top-level cases PC-1 to
-PC-8 in ``dv/tests/cases/protocol_cases.rst`` and run as ``test_protocol``. PC-2 (first
-variant) and PC-3 fail and are listed in ``dv/known_issues.txt``.
+PC-8 in ``dv/tests/cases/protocol_cases.rst`` and run as ``test_protocol``. All of them
+pass. PC-2 and PC-3 first failed on two questions the specification left open, which
+``doc/interface.rst`` now settles: only a packet's own timer expiries count towards its
+retry limit, and a multicast copy sent in the unicast space carries a mark so that it
+leaves the egress as multicast.

@@ -92,58 +92,56 @@ Figures from `make test` at 64 ports in Verilator, against the requirements' tar
 | recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | 408 cycles for 5 flows (offered 0.59, accepted 0.289 before and 0.273 after) |
 | recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 563 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.257 after) |
 
-The receiver's egress now leaves from flops, which added one cycle to both latencies.
 The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
 head to first egress beat (`ni_rx_smoke.zero_load_latency`). Mutant results are in
 `doc/verification.rst` (`make mutants`). Synthesis figures per unit are in
-`doc/synthesis.rst` (`make synth`).
+`doc/synthesis.rst` (`make synth`): every unit meets setup at both corners before
+placement (worst 1.62 ns, `uk_fault_mgr`, slow corner), about 2.98 million cells, 128
+SRAM macros and 56.2 mm² summed from the unit runs.
 
-CI time (`.ci/run` from a clean clone on 8 cores, otherwise idle): 1,995 s in all, of which the
-64-port build took 1,312 s (549 s to verilate, the rest compiling 762 MB of C++), the
-top-level modules 404 s side by side, the mutants about 250 s and lint, elaboration and
-the unit benches ran beside the build. Not yet measured on two cores.
+Simulation speed and CI time:
+
+| figure | target | measured |
+|---|---|---|
+| `.ci/run` from a clean clone, 8 cores | about 10 minutes | @CI8@ |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 60 minutes | @CI2@ |
+| top-level simulation speed (`test_perf`, `make test`) | | @SPEED@ |
+
+The two CI runs were measured with `time taskset -c <cores> env -u HOME bash .ci/run`
+from a clean clone. Job counts follow the cores the run may use.
 
 ## Known issues
 
 Each line is a failing test, a missed target or a feature not yet built, with its reason.
 Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 
-Failing tests (`dv/known_issues.txt`):
-- `test_faults.test_criterion_fail_under_traffic`: one packet of a pair cut by a software
-  and an automatic label is neither delivered nor refused (a hang of that pair).
-- `test_review.test_cr3_clear_labels_under_traffic`: a healthy stage-m box leaves at a
-  worm boundary, but the generation bump still makes the sources resend.
-- `test_protocol.test_pc2_resync_on_resend` and `test_pc3_multicast_to_given_up_member`:
-  the specification does not yet settle the retry count of a resend made while the
-  packet was not the oldest, or the multicast bit of a unicast-space copy.
+Failing tests (`dv/known_issues.txt`): none at this landing.
 
 Not built yet:
 - Formal proofs (SymbiYosys), coverage measurement and `make pnr` are not set up.
-- The fault manager's port-link fault output (injection or ejection link over the error
-  threshold) has no register field, and the ejection link's own watchdog and the
-  injection link's receiver events do not reach `LINK_EVENT`.
-- The mutant table has 28 rows: two rows left it because their lines are gone, and the
-  fault manager and partition controller have no rows yet.
+- The ejection link's own watchdog and the injection link's receiver events do not reach
+  `LINK_EVENT`.
 
 Missed targets:
-- CI aims at ten minutes on 8 cores and at most 60 on 2. It took 33 minutes on 8 cores
-  (figures above). On 2 cores it was not measured; scaling the build alone by four gives
-  about 90 minutes, which is near the CI cut. Hierarchical
-  verilation was tried: Verilator 5.052 built each box, transmitter and receiver once,
-  but still inlined them into the parent, so nothing was saved. With `no_inline` on the
-  three modules the C++ stays at about 610 MB, of which the transmitter class alone is
-  236 MB, the boxes 125 MB and the top 218 MB (mostly the forceable link arrays that the
-  fault tests force).
+@MISSED@
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
-- `make synth` runs unit by unit; the whole block as one netlist was estimated at over
-  ten hours. `uk_csr` misses setup by 1.16 ns at the slow corner (chained saturating
-  adders in the firewall event count), and paths between units other than the fabric and
-  its boxes are untimed.
-- The fabric unit bench (`fabric_smoke`) still runs at 8 ports, because its flat 64-port
-  build did not finish compiling within 20 minutes.
+- `make synth` runs unit by unit in about 50 minutes (3 threads, 5.5 GB peak); the whole
+  block as one netlist was estimated at over ten hours. Paths between units other than
+  the fabric and its boxes are covered only by the 2.5 ns port budgets.
 
 Weaknesses found by the designers, the verifiers and review:
+- The simulation build sees each hierarchical block as one function of all its inputs,
+  so the parent settles false combinational loops by iterating (`UNOPTFLAT` is waived for
+  that build), and the interfaces of the block instances are a large part of the parent's
+  C++ (about 40% of the variable references in the fabric bench's parent). The model
+  itself takes about 87% of a test's run time and the testbench's Python about 8%
+  (`perf` over `test_perf`).
+- Verilator lints the fabric with its 224 boxes only at 8 ports; at 64 ports the fabric
+  is checked by slang and by the unit lint of `uk_box`.
+- The parent pass of the hierarchical build first stops at the binds of the blocks'
+  checkers, which is expected, and is rerun with `UK_HIER_PARENT`
+  (`dv/verilator_hier.py`).
 - A partition command with timeout 0 waits for ever behind a stopped tile or a consumer
   that holds `tready` low. Only a reset ends it, because `PART_CMD` is refused while busy.
 - The transmitter reports idle to the partition controller with a watchdog aborted tail
@@ -159,18 +157,30 @@ Weaknesses found by the designers, the verifiers and review:
   recovery time was not measured.
 - Labels that the fault manager makes from error counts are not refused while the
   watchdog limit is zero; only software commits are.
+- An event in a leak-tick cycle is neither counted nor leaked by the fault manager's
+  counters; the notes call this "cancels the tick", which could be read otherwise.
+- A `PORT_FAULT` bit is the OR of a port's two links; software reads `LINK_EVENT[p]` to
+  tell which.
 - A unicast that waits for its stage-m box blocks the tile's later packets to other
   destinations, a waiting resend blocks the buffer worms behind it, and a multicast tree
   waits while any member's box switches in. A held acknowledgment can be overtaken by a
   younger one.
+- Only expiries of a packet's own timer count towards the retry limit, so the fourth
+  packet queued to one slow destination is reported only after about four times the
+  limit's timeouts.
+- The copy mark of a multicast copy in the unicast space (the top `seq` bit) is defined
+  in `uk_ni_tx_pkg` and again as `SeqWidth-1` in `uk_ni_rx`.
 - After a healthy stage-m box leaves, a head still sent on the exchange path is dropped
   as a misroute at stage m-1 and counted against a healthy link. An overflow on an
   injection link reaches only the box overflow record, not the link counters.
 - No test catches the removal of the stale bit's last cycle of stretch in the fabric.
+- The fabric bench's directed switching cases use one or two boxes of each role, it has
+  no reset under traffic and it never forces `tap_rsp`.
 - The zero-load latencies sit exactly on their targets (18 and 20 cycles), with no margin.
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
-- Synthesis is before placement with ideal wires on a die of about 50 mm², and the
-  fault manager's published state and the watchdog limit fan out to every interface and
-  box unregistered (2.5 ns of slow-corner slack in `make synth`).
+- Synthesis is before placement with ideal wires. The fault manager's published state
+  and the watchdog limit fan out unregistered to every interface and box (2.44 ns of
+  slow-corner slack in `uk_ni_tx`, 4.55 ns in the fabric with its boxes). The fault
+  manager's 448 link counters are about 113,000 cells.
 - The protocol models are bounded (at most five packets per pair, one loss, two faults,
   two members with three multicast values).
