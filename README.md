@@ -95,9 +95,14 @@ Figures from `make test` at 64 ports in Verilator, against the requirements' tar
 The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
 head to first egress beat (`ni_rx_smoke.zero_load_latency`). Mutant results are in
 `doc/verification.rst` (`make mutants`). Synthesis figures per unit are in
-`doc/synthesis.rst` (`make synth`): every unit meets setup at both corners before
-placement (worst 1.62 ns, `uk_fault_mgr`, slow corner), about 2.98 million cells, 128
-SRAM macros and 56.2 mm² summed from the unit runs.
+`doc/synthesis.rst` (`make synth`, unit by unit, before placement):
+
+| figure | target | measured |
+|---|---|---|
+| worst setup slack, slow corner (1.08 V, 125 C) | at least 0 at 12.5 ns | 1.62 ns (`uk_fault_mgr`) |
+| worst setup slack, fast corner | at least 0 at 12.5 ns | 6.46 ns |
+| worst hold slack, slow / fast corner | at least 0 | -0.66 / -0.24 ns at the transmitters' SRAM pins, -0.09 ns at outputs, left to hold buffering after clock-tree synthesis |
+| cells, area, macros (sum of the unit runs) | | about 2.98 million cells, 56.2 mm², 128 SRAM macros |
 
 Simulation speed and CI time:
 
