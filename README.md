@@ -108,12 +108,13 @@ Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
-| `.ci/run` from a clean clone, 8 cores | about 10 minutes | @CI8@ |
-| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 60 minutes | @CI2@ |
-| top-level simulation speed (`test_perf`, `make test`) | | @SPEED@ |
+| `.ci/run` from a clean clone, 8 cores | about 10 minutes | 16 min 14 s (33 min at the previous landing): build 275 s (lint, elaboration and the unit benches beside it), top-level tests and unit benches 5 min, mutants 6 min 21 s |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 60 minutes | 47 min 4 s: build 1,364 s (lint, elaboration and the unit benches beside it), top-level tests 6 min, mutants 18 min |
+| top-level simulation speed (`test_perf`, `make test`) | | 1,170 ns of simulated time a second, 94 cycles (the flat build before it: 815 ns, 65 cycles; measured back to back) |
 
-The two CI runs were measured with `time taskset -c <cores> env -u HOME bash .ci/run`
-from a clean clone. Job counts follow the cores the run may use.
+The CI runs were measured from a clean clone on an otherwise idle machine with
+`time env -u HOME bash .ci/run` (8 cores) and `time taskset -c 0,1 env -u HOME bash
+.ci/run` (2 cores). Job counts follow the cores the run may use.
 
 ## Known issues
 
@@ -128,7 +129,10 @@ Not built yet:
   `LINK_EVENT`.
 
 Missed targets:
-@MISSED@
+- CI aims at about ten minutes on 8 cores. It took 16 min 14 s (figures above). On 2 cores
+  it took 47 min, within the 60-minute limit but with a margin of only 13 minutes. The
+  remaining time is mostly the unit benches, the 117 MB parent of the top-level model
+  and the mutants that rebuild a bench.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - `make synth` runs unit by unit in about 50 minutes (3 threads, 5.5 GB peak); the whole
