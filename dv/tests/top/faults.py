@@ -354,11 +354,10 @@ class Faults:
 
 
 class LinkCounter:
-    """Counts data heads, resent heads and aborted tails on a set of links."""
+    """Counts data heads and aborted tails on a set of links and keeps the heads' headers."""
 
     def __init__(self, tb, links):
         self.heads = 0
-        self.resent = []
         self.aborted = []
         self.headers = []
         handles = {key: tb.link_flit(*key) for key in links}
@@ -371,8 +370,6 @@ class LinkCounter:
             header = head_header(value)
             self.heads += 1
             self.headers.append((cycle, key, header))
-            if header.retransmit:
-                self.resent.append((cycle, key, header.source, header.dest, header.seq, header.gen))
         if is_poisoned_tail(value) and not bit(value, FLIT_VC):
             self.aborted.append((cycle, key))
 

@@ -409,19 +409,19 @@ class Testbench:
         raise TestFailure(f"cycle watchdog: PART_STATUS still busy after {limit} reads")
 
     # FAULT INJECTION
+    def _link_tap(self, level, link, name):
+        try:
+            return getattr(self.dut.u_fabric.g_tap[level].g_link[link], name)
+        except AttributeError as missing:
+            raise TestFailure(f"fabric link u_fabric.g_tap[{level}].g_link[{link}].{name} not visible: {missing}")
+
     def link_flit(self, level, link):
         """Public link signal of the fabric: level i holds the stage-i output links."""
-        try:
-            return self.dut.u_fabric.g_tap[level].g_link[link].tap_flit
-        except AttributeError as missing:
-            raise TestFailure(f"fabric link u_fabric.g_tap[{level}].g_link[{link}].tap_flit not visible: {missing}")
+        return self._link_tap(level, link, "tap_flit")
 
     def link_rsp(self, level, link):
         """Public response signal of the same link, as its sender sees it."""
-        try:
-            return self.dut.u_fabric.g_tap[level].g_link[link].tap_rsp
-        except AttributeError as missing:
-            raise TestFailure(f"fabric link u_fabric.g_tap[{level}].g_link[{link}].tap_rsp not visible: {missing}")
+        return self._link_tap(level, link, "tap_rsp")
 
     async def force_flit(self, level, link, value, cycles=1):
         handle = self.link_flit(level, link)

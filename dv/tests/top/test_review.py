@@ -202,9 +202,12 @@ async def test_cr3_clear_labels_under_traffic(dut):
     assert not at_egress, f"aborted tails on ejection links: {at_egress[:5]}"
     # Clearing labels bumps the generation, and the sources resend what is outstanding in
     # the new one. No packet may be resent in the generation it was first sent in.
-    first_sends = {(header.source, header.dest, header.seq, header.gen)
-                   for _, _, header in counter.headers if not header.retransmit}
-    old_generation = [entry for entry in counter.resent if entry[2:] in first_sends]
+    def send(header):
+        return header.source, header.dest, header.seq, header.gen
+
+    first_sends = {send(header) for _, _, header in counter.headers if not header.retransmit}
+    old_generation = [(cycle, key, send(header)) for cycle, key, header in counter.headers
+                      if header.retransmit and send(header) in first_sends]
     assert not old_generation, f"resent in the generation of a first send: {old_generation[:5]}"
     assert not tb.board.errored_copies
 
