@@ -36,6 +36,7 @@ module uk_csr
     output logic [ AddrWidth-1:0]                csr_part_region_base_o,
     output logic [ AddrWidth-1:0]                csr_part_region_mask_o,
     output logic [TimerWidth-1:0]                csr_part_timeout_o,
+    output logic                                 csr_part_abort_o,
     input  logic                                 part_csr_busy_i,
     input  logic                                 part_csr_done_i,
     input  logic                                 part_csr_error_i,
@@ -293,7 +294,11 @@ module uk_csr
   assign write_bits = apb_pwdata_i & strobe_mask;
 
   // Partition masks, timeout and commands are refused while a command is busy, because
-  // the command reads them until it completes.
+  // the command reads them until it completes. A command write that aborts is taken.
+  logic part_abort_request;
+
+  assign part_abort_request = (access_reg_q == REG_PART_CMD) && write_bits[30];
+
   always_comb begin
     access_error = 1'b0;
     if (access_reg_q == REG_NONE) begin
@@ -301,7 +306,7 @@ module uk_csr
     end else if (access_write_q) begin
       if (!access_privileged_q || is_read_only(access_reg_q)) begin
         access_error = 1'b1;
-      end else if (command_busy &&
+      end else if (command_busy && !part_abort_request &&
                    ((access_reg_q == REG_PART_MASK) || (access_reg_q == REG_PART_CMD) ||
                     (access_reg_q == REG_PART_TIMEOUT))) begin
         access_error = 1'b1;
@@ -359,7 +364,7 @@ module uk_csr
   localparam uk_cfg_t CfgReset = '{
       watchdog_limit: TimerWidth'(512),
       retrans_timeout: TimerWidth'(1024),
-      retry_limit: '0,
+      retry_limit: RetryWidth'(4),
       fault_threshold: ThresholdWidth'(4),
       leak_period: TimerWidth'(4096)
   };
@@ -401,8 +406,10 @@ module uk_csr
 
   // PARTITION REGISTERS
   logic part_go;
+  logic part_abort;
 
-  assign part_go = write_ok && (access_reg_q == REG_PART_CMD) && write_bits[31];
+  assign part_go = write_ok && (access_reg_q == REG_PART_CMD) && write_bits[31] && !command_busy;
+  assign part_abort = write_ok && part_abort_request && command_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -418,10 +425,12 @@ module uk_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       csr_part_command_valid_o <= 1'b0;
+      csr_part_abort_o         <= 1'b0;
       csr_part_region_base_o   <= '0;
       csr_part_region_mask_o   <= '0;
     end else begin
       csr_part_command_valid_o <= part_go;
+      csr_part_abort_o         <= part_abort;
       if (part_go) begin
         csr_part_region_base_o <= apb_pwdata_i[AddrWidth-1:0];
         csr_part_region_mask_o <= apb_pwdata_i[8+:AddrWidth];

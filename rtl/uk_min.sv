@@ -105,6 +105,8 @@ module uk_min
   logic                               part_fault_region_valid;
   logic                               fault_part_abort;
   logic                               part_fault_switch;
+  logic                               csr_part_abort;
+  logic                               fault_part_published;
 
   logic                                 csr_fault_commit;
   uk_label_t [NumLabels-1:0]            csr_fault_labels;
@@ -268,6 +270,22 @@ module uk_min
   );
 
   // PARTITION CONTROL
+  // Publication stand-in until the fault manager reports its update: the switch pulse
+  // seven cycles later, which keeps the region held for the 8 cycles it was sized for.
+  localparam int unsigned PublishDelay = 7;
+
+  logic [PublishDelay-1:0] part_switch_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      part_switch_delay_q <= '0;
+    end else begin
+      part_switch_delay_q <= {part_switch_delay_q[PublishDelay-2:0], part_fault_switch};
+    end
+  end
+
+  assign fault_part_published = part_switch_delay_q[PublishDelay-1];
+
   uk_part_ctl u_part_ctl (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_sync_n),
@@ -276,6 +294,7 @@ module uk_min
       .csr_part_region_base_i   (csr_part_region_base),
       .csr_part_region_mask_i   (csr_part_region_mask),
       .csr_part_timeout_i       (csr_part_timeout),
+      .csr_part_abort_i         (csr_part_abort),
       .part_csr_busy_o          (part_csr_busy),
       .part_csr_done_o          (part_csr_done),
       .part_csr_error_o         (part_csr_error),
@@ -291,6 +310,7 @@ module uk_min
       .part_fault_switch_o      (part_fault_switch),
       .fabric_part_drained_i    (fabric_part_drained),
       .fault_part_abort_i       (fault_part_abort),
+      .fault_part_published_i   (fault_part_published),
       .tx_part_token_request_i  (tx_part_token_request),
       .tx_part_token_release_i  (tx_part_token_release),
       .part_tx_token_grant_o    (part_tx_token_grant),
@@ -320,6 +340,7 @@ module uk_min
       .csr_part_region_base_o    (csr_part_region_base),
       .csr_part_region_mask_o    (csr_part_region_mask),
       .csr_part_timeout_o        (csr_part_timeout),
+      .csr_part_abort_o          (csr_part_abort),
       .part_csr_busy_i           (part_csr_busy),
       .part_csr_done_i           (part_csr_done),
       .part_csr_error_i          (part_csr_error),

@@ -6,13 +6,9 @@ module uk_part_ctl
     // describes the region four and three cycles ago, so the ports must have been idle
     // since then as well.
     parameter int unsigned QuietCycles = 5,
-    // Cycles the region stays held after the switch, covering the fault manager's
-    // publication of the region's enables and generations.
-    parameter int unsigned SettleCycles = 8,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
-    localparam int unsigned QuietWidth = $clog2(QuietCycles),
-    localparam int unsigned SettleWidth = $clog2(SettleCycles)
+    localparam int unsigned QuietWidth = $clog2(QuietCycles)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +19,7 @@ module uk_part_ctl
     input  logic [ AddrWidth-1:0]                csr_part_region_base_i,
     input  logic [ AddrWidth-1:0]                csr_part_region_mask_i,
     input  logic [TimerWidth-1:0]                csr_part_timeout_i,
+    input  logic                                 csr_part_abort_i,
     output logic                                 part_csr_busy_o,
     output logic                                 part_csr_done_o,
     output logic                                 part_csr_error_o,
@@ -42,6 +39,7 @@ module uk_part_ctl
     output logic                 part_fault_switch_o,        // region masks switched this cycle
     input  logic                 fabric_part_drained_i,
     input  logic                 fault_part_abort_i,
+    input  logic                 fault_part_published_i,     // update after the switch out
 
     // MULTICAST TOKEN
     input  logic [NumPorts-1:0] tx_part_token_request_i,
@@ -65,7 +63,7 @@ module uk_part_ctl
     PART_IDLE,
     PART_CHECK,
     PART_DRAIN,
-    PART_SETTLE
+    PART_PUBLISH
   } uk_part_state_e;
 
   // REGION
@@ -131,6 +129,8 @@ module uk_part_ctl
   logic                  quiet_ready;
   logic [QuietWidth-1:0] quiet_count_q;
   logic [TimerWidth-1:0] wait_count_q;
+  logic                  label_abort;
+  logic                  user_abort;
   logic                  abort;
   logic                  timeout;
   logic                  switch_go;
@@ -138,7 +138,11 @@ module uk_part_ctl
   assign region_quiet = &(~hold_q | (tx_part_idle_i & rx_part_idle_i & ~token_busy));
   assign quiet_ready = region_quiet && (quiet_count_q == QuietWidth'(QuietCycles - 1));
 
-  assign abort = (state_q == PART_DRAIN) && fault_part_abort_i;
+  // Software may abort any command that has not switched. After the switch the old masks
+  // are gone, so a late abort is ignored and the command ends with done.
+  assign label_abort = (state_q == PART_DRAIN) && fault_part_abort_i;
+  assign user_abort = ((state_q == PART_CHECK) || (state_q == PART_DRAIN)) && csr_part_abort_i;
+  assign abort = label_abort || user_abort;
   assign timeout = (state_q == PART_DRAIN) && (csr_part_timeout_i != '0) &&
       (wait_count_q >= csr_part_timeout_i);
   assign switch_go = (state_q == PART_DRAIN) && quiet_ready && fabric_part_drained_i &&
@@ -165,40 +169,33 @@ module uk_part_ctl
   end
 
   // SEQUENCE
-  logic [SettleWidth-1:0] settle_count_q;
-  logic                   settle_end;
-  logic                   drain_start;
+  // The region stays held from the switch until the fault manager has published the
+  // update that follows it. A publication pulse in the switch cycle itself belongs to an
+  // earlier update and is ignored.
+  logic switch_q;
+  logic publish_end;
+  logic drain_start;
 
-  assign settle_end  = (state_q == PART_SETTLE) && (settle_count_q == SettleWidth'(SettleCycles - 1));
-  assign drain_start = (state_q == PART_CHECK) && region_ok;
+  assign publish_end = (state_q == PART_PUBLISH) && !switch_q && fault_part_published_i;
+  assign drain_start = (state_q == PART_CHECK) && region_ok && !user_abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= PART_IDLE;
     end else begin
       unique case (state_q)
-        PART_IDLE:   if (command_accept) state_q <= PART_CHECK;
-        PART_CHECK:  state_q <= region_ok ? PART_DRAIN : PART_IDLE;
+        PART_IDLE:    if (command_accept) state_q <= PART_CHECK;
+        PART_CHECK:   state_q <= drain_start ? PART_DRAIN : PART_IDLE;
         PART_DRAIN: begin
           if (abort || timeout) begin
             state_q <= PART_IDLE;
           end else if (switch_go) begin
-            state_q <= PART_SETTLE;
+            state_q <= PART_PUBLISH;
           end
         end
-        PART_SETTLE: if (settle_end) state_q <= PART_IDLE;
-        default:     state_q <= PART_IDLE;
+        PART_PUBLISH: if (publish_end) state_q <= PART_IDLE;
+        default:      state_q <= PART_IDLE;
       endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_count_q <= '0;
-    end else if (state_q != PART_SETTLE) begin
-      settle_count_q <= '0;
-    end else begin
-      settle_count_q <= settle_count_q + 1'b1;
     end
   end
 
@@ -208,7 +205,7 @@ module uk_part_ctl
       hold_q <= '0;
     end else if (drain_start) begin
       hold_q <= in_region;
-    end else if (abort || timeout || settle_end) begin
+    end else if (abort || timeout || publish_end) begin
       hold_q <= '0;
     end
   end
@@ -225,7 +222,6 @@ module uk_part_ctl
   // new masks of every port inside it.
   logic [NumPorts-1:0][AddrWidth-1:0] free_mask_d;
   logic [  LogPorts:0][ NumBoxes-1:0] forced_d;
-  logic                               switch_q;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -263,7 +259,7 @@ module uk_part_ctl
   logic           reject;
   uk_part_error_e error_code_d;
 
-  assign reject = (state_q == PART_CHECK) && !region_ok;
+  assign reject = (state_q == PART_CHECK) && !region_ok && !user_abort;
 
   always_comb begin
     if (reject) begin
@@ -283,9 +279,9 @@ module uk_part_ctl
       part_csr_error_o      <= 1'b0;
       part_csr_error_code_o <= ERROR_NONE;
     end else begin
-      part_csr_done_o  <= settle_end;
+      part_csr_done_o  <= publish_end;
       part_csr_error_o <= reject || abort || timeout;
-      if (settle_end || reject || abort || timeout) begin
+      if (publish_end || reject || abort || timeout) begin
         part_csr_error_code_o <= error_code_d;
       end
     end

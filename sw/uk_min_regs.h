@@ -26,7 +26,7 @@
 
 #define UK_RETRY_LIMIT               0x018u
 #define UK_RETRY_LIMIT_MASK          0x0000000Fu
-#define UK_RETRY_LIMIT_RESET         0u
+#define UK_RETRY_LIMIT_RESET         4u
 
 #define UK_FAULT_THRESHOLD           0x01Cu
 #define UK_FAULT_THRESHOLD_MASK      0x000000FFu
@@ -52,6 +52,7 @@
 #define UK_PART_CMD_BASE_MASK        0x0000003Fu
 #define UK_PART_CMD_REGION_SHIFT     8u
 #define UK_PART_CMD_REGION_MASK      0x00003F00u
+#define UK_PART_CMD_ABORT            0x40000000u /* taken only while busy */
 #define UK_PART_CMD_GO               0x80000000u
 
 #define UK_PART_STATUS               0x034u

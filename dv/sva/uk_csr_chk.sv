@@ -20,6 +20,8 @@ module uk_csr_chk
     input uk_cfg_t                    csr_all_cfg_o,
     input logic                       csr_fault_commit_o,
     input logic                       csr_part_command_valid_o,
+    input logic                       csr_part_abort_o,
+    input logic                       command_busy,
     input logic                       part_csr_busy_i,
     input logic    [     NumIrqs-1:0] irq_status_q,
     input logic    [     NumIrqs-1:0] irq_enable_q,
@@ -102,6 +104,10 @@ module uk_csr_chk
   assert property (csr_part_command_valid_o |=> !csr_part_command_valid_o);
   a_command_not_busy :
   assert property (csr_part_command_valid_o |-> !part_csr_busy_i);
+  a_abort_pulse :
+  assert property (csr_part_abort_o |=> !csr_part_abort_o);
+  a_abort_only_busy :
+  assert property (csr_part_abort_o |-> $past(command_busy) && !csr_part_command_valid_o);
 
   // A refused access changes no register, commit or command.
   a_error_changes_nothing :
@@ -109,7 +115,7 @@ module uk_csr_chk
       csr_all_cfg_o
   ) && $stable(
       cfg_shadow_q
-  ) && !csr_fault_commit_o && !csr_part_command_valid_o);
+  ) && !csr_fault_commit_o && !csr_part_command_valid_o && !csr_part_abort_o);
 
   // WATCHDOG AND FAULT RULE
   a_refuse_watchdog_off :

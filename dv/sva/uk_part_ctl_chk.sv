@@ -10,6 +10,7 @@ module uk_part_ctl_chk
     input logic [  NumPorts-1:0][AddrWidth-1:0] csr_part_free_mask_i,
     input logic                                 csr_part_command_valid_i,
     input logic [TimerWidth-1:0]                csr_part_timeout_i,
+    input logic                                 csr_part_abort_i,
     input logic [  NumPorts-1:0][AddrWidth-1:0] part_all_free_mask_o,
     input logic [    LogPorts:0][ NumBoxes-1:0] part_fabric_forced_o,
     input logic                                 part_csr_done_o,
@@ -25,6 +26,7 @@ module uk_part_ctl_chk
     input logic                                 part_fault_switch_o,
     input logic                                 fabric_part_drained_i,
     input logic                                 fault_part_abort_i,
+    input logic                                 fault_part_published_i,
     input logic [  NumPorts-1:0]                tx_part_token_request_i,
     input logic [  NumPorts-1:0]                part_tx_token_grant_o
 );
@@ -163,11 +165,27 @@ module uk_part_ctl_chk
       (quiet_run_q >= RunWidth'(QuietNeeded - 1)) && region_idle && fabric_part_drained_i
   ));
   a_switch_not_aborted :
-  assert property (part_fault_switch_o |-> !$past(fault_part_abort_i));
+  assert property (part_fault_switch_o |-> !$past(fault_part_abort_i) && !$past(csr_part_abort_i));
   a_switch_before_timeout :
   assert property (part_fault_switch_o |-> $past(
       (csr_part_timeout_i == '0) || (wait_q < csr_part_timeout_i)
   ));
+
+  // PUBLICATION
+  // The region is held from the switch until the fault manager's pulse. A pulse in the
+  // switch cycle cannot belong to the update that follows the switch.
+  a_published_after_switch :
+  assert property (part_fault_switch_o |-> !fault_part_published_i);
+  a_hold_until_published :
+  assert property ((part_tx_hold_o != '0) && (part_fault_switch_o || switched_q) &&
+      !(switched_q && fault_part_published_i) |=> (part_tx_hold_o == $past(part_tx_hold_o)) &&
+      part_csr_busy_o);
+  a_release_on_published :
+  assert property ((part_tx_hold_o != '0) && switched_q && fault_part_published_i |=>
+      (part_tx_hold_o == '0) && part_csr_done_o);
+  a_done_after_published :
+  assert property (part_csr_done_o |-> $past(fault_part_published_i));
+
   for (genvar port = 0; port < NumPorts; port++) begin : g_outside_port
     a_outside_mask_stable :
     assert property ($changed(part_all_free_mask_o[port]) |-> member[port]);
@@ -179,8 +197,16 @@ module uk_part_ctl_chk
   a_abort_result :
   assert property (part_fault_region_valid_o && fault_part_abort_i |=>
       part_csr_error_o && (part_csr_error_code_o == 2'd3));
+  a_user_abort_result :
+  assert property (part_csr_busy_o && !switched_q && !part_fault_switch_o && csr_part_abort_i |=>
+      part_csr_error_o && (part_csr_error_code_o == 2'd3));
+  a_user_abort_masks_kept :
+  assert property (part_csr_busy_o && !switched_q && !part_fault_switch_o && csr_part_abort_i |=>
+      $stable(part_all_free_mask_o) && $stable(part_fabric_forced_o) && (part_tx_hold_o == '0));
+  a_abort_after_switch_ignored :
+  assert property ((switched_q || part_fault_switch_o) && csr_part_abort_i |=> !part_csr_error_o);
   a_timeout_result :
-  assert property (part_fault_region_valid_o && !fault_part_abort_i &&
+  assert property (part_fault_region_valid_o && !fault_part_abort_i && !csr_part_abort_i &&
       (csr_part_timeout_i != '0) && (wait_q >= csr_part_timeout_i) |=>
       part_csr_error_o && (part_csr_error_code_o == 2'd2));
   a_timeout_cause :

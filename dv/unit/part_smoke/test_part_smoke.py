@@ -12,7 +12,10 @@ NUM_BOXES = NUM_PORTS // 2
 ALL_FREE = 0x3F
 ALL_PORTS = (1 << NUM_PORTS) - 1
 QUIET_CYCLES = 5
-SETTLE_CYCLES = 8
+# Cycles from the switch pulse to the publication pulse of the bench's fault manager,
+# unless a test sets another delay. The region is then held for 8 cycles after the switch.
+PUBLISH_DELAY = 7
+HELD_AFTER_SWITCH = PUBLISH_DELAY + 1
 TOKEN_QUIET_CYCLES = 8
 
 ERROR_REGION = 1
@@ -108,13 +111,12 @@ class PartModel:
         self.mask = 0
         self.wait = 0
         self.quiet_run = 0
-        self.settle = 0
         self.pulses = {"done": 0, "error": 0, "switch": 0}
         self.code = 0
 
     def outputs(self):
         region = port_vector(region_ports(self.base, self.mask))
-        held = self.phase in ("drain", "settle")
+        held = self.phase in ("drain", "publish")
         return {
             "busy": int(self.phase != "idle"),
             "hold": region if held else 0,
@@ -133,7 +135,10 @@ class PartModel:
                 self.base, self.mask = inputs["command"]
                 self.phase = "check"
         elif self.phase == "check":
-            if command_valid(self.masks, inputs["shadow"], self.base, self.mask):
+            if inputs["user_abort"]:
+                self.phase = "idle"
+                pulses["error"], self.code = 1, ERROR_ABORT
+            elif command_valid(self.masks, inputs["shadow"], self.base, self.mask):
                 self.phase = "drain"
                 self.wait = 0
                 self.quiet_run = 0
@@ -146,7 +151,7 @@ class PartModel:
                         for port in region)
             self.quiet_run = self.quiet_run + 1 if quiet else 0
             timeout = inputs["timeout"]
-            if inputs["abort"]:
+            if inputs["abort"] or inputs["user_abort"]:
                 self.phase = "idle"
                 pulses["error"], self.code = 1, ERROR_ABORT
             elif timeout and self.wait >= timeout:
@@ -156,14 +161,13 @@ class PartModel:
                 for port in region:
                     self.masks[port] = inputs["shadow"][port]
                 self.forced = forced_bits(self.masks)
-                self.phase = "settle"
-                self.settle = 0
+                self.phase = "publish"
                 pulses["switch"] = 1
             else:
                 self.wait += 1
-        elif self.phase == "settle":
-            self.settle += 1
-            if self.settle == SETTLE_CYCLES:
+        elif self.phase == "publish":
+            # The publication that follows the switch comes after the switch pulse.
+            if inputs["published"] and not self.pulses["switch"]:
                 self.phase = "idle"
                 pulses["done"], self.code = 1, 0
         self.pulses = pulses
@@ -182,6 +186,10 @@ class Bench:
         self.tx_idle = ALL_PORTS
         self.rx_idle = ALL_PORTS
         self.abort = 0
+        self.user_abort = 0
+        self.publish_delay = PUBLISH_DELAY
+        self.publish_at = None
+        self.stray_published = set()
         self.request = 0
         self.release = 0
         self.present = 0
@@ -204,6 +212,8 @@ class Bench:
         self.model.reset()
         self.command = None
         self.abort = 0
+        self.user_abort = 0
+        self.publish_at = None
         self.idle_history = []
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
@@ -234,6 +244,10 @@ class Bench:
             return 0
         return int(history[-5] and history[-4])
 
+    def published(self):
+        """The bench's fault manager: one pulse a set delay after the switch pulse."""
+        return int(self.cycle == self.publish_at or self.cycle in self.stray_published)
+
     def drive(self):
         dut = self.dut
         dut.csr_part_command_valid_i.value = int(self.command is not None)
@@ -246,6 +260,8 @@ class Bench:
         dut.rx_part_idle_i.value = self.rx_idle
         dut.fabric_part_drained_i.value = self.drained()
         dut.fault_part_abort_i.value = self.abort
+        dut.csr_part_abort_i.value = self.user_abort
+        dut.fault_part_published_i.value = self.published()
         dut.tx_part_token_request_i.value = self.request
         dut.tx_part_token_release_i.value = self.release
         dut.fabric_part_mcast_present_i.value = self.present
@@ -282,13 +298,16 @@ class Bench:
         self.drive()
         inputs = {"command": self.command, "shadow": list(self.shadow), "timeout": self.timeout,
                   "tx_idle": self.tx_idle, "rx_idle": self.rx_idle, "drained": self.drained(),
-                  "abort": self.abort}
+                  "abort": self.abort, "user_abort": self.user_abort,
+                  "published": self.published()}
         self.model.step(inputs)
         await RisingEdge(self.dut.clk_i)
         await ReadOnly()
         self.cycle += 1
         self.sample()
         self.trace.append(self.out)
+        if self.out["switch"]:
+            self.publish_at = self.cycle + self.publish_delay
         if self.check_model:
             self.compare()
         await Timer(1, "ns")
@@ -528,7 +547,7 @@ async def test_abort(dut):
     bench.abort = 0
     await idle_cycles(bench, 3)
 
-    # Abort outside the wait is ignored: while idle and while the switch settles
+    # Abort outside the wait is ignored: while idle and while waiting for publication
     bench.abort = 1
     await idle_cycles(bench, 3)
     assert bench.out["error"] == 0
@@ -541,6 +560,133 @@ async def test_abort(dut):
     assert (result, code) == ("done", 0)
     bench.abort = 0
     assert bench.out["masks"] == split
+
+
+@cocotb.test()
+async def test_user_abort(dut):
+    """A software abort ends a command that has not switched with code 3 and old masks."""
+    bench = await new_bench(dut)
+    halves = [0x1F] * NUM_PORTS
+    whole = [ALL_FREE] * NUM_PORTS
+
+    async def command(masks, hook, timeout=0):
+        start = bench.cycle
+        bench.timeout = timeout
+        held = []
+
+        def apply(bench):
+            hook(bench, bench.cycle - start)
+            held.append(bench.out["hold"])
+
+        result = await bench.run_command(0, 0x3F, masks, apply)
+        bench.user_abort = bench.abort = 0
+        bench.tx_idle = ALL_PORTS
+        switched = any(out["switch"] for out in bench.trace[-len(held):])
+        await idle_cycles(bench, 3)
+        return result, switched, held
+
+    # While waiting for a port that never drains: the tile stopped, timeout 0
+    def stopped_tile(bench, cycle):
+        bench.tx_idle = ALL_PORTS & ~(1 << 40)
+        bench.user_abort = int(cycle == 30)
+
+    (result, code, cycles), switched, held = await command(halves, stopped_tile)
+    assert (result, code, cycles) == ("error", ERROR_ABORT, 31), (result, code, cycles)
+    assert not switched and bench.out["masks"] == whole
+    assert held[-1] == ALL_PORTS and bench.out["hold"] == 0 and bench.out["busy"] == 0
+
+    # The region resumes: the same command with the tile running again passes
+    (result, code, _), switched, _ = await command(halves, lambda bench, cycle: None)
+    assert (result, code) == ("done", 0) and switched and bench.out["masks"] == halves
+
+    # In the cycle in which the switch would be taken: the abort wins
+    def at_switch(bench, cycle):
+        bench.user_abort = int(cycle == 2 + QUIET_CYCLES - 1)
+
+    (result, code, _), switched, _ = await command(whole, at_switch)
+    assert (result, code) == ("error", ERROR_ABORT) and not switched
+    assert bench.out["masks"] == halves
+
+    # One cycle later the switch has been taken, the abort is ignored and done follows
+    def after_switch(bench, cycle):
+        bench.user_abort = int(cycle == 2 + QUIET_CYCLES)
+
+    (result, code, _), switched, _ = await command(whole, after_switch)
+    assert (result, code) == ("done", 0) and switched and bench.out["masks"] == whole
+
+    # In the check cycle, before anything is held
+    def at_check(bench, cycle):
+        bench.user_abort = int(cycle == 1)
+
+    (result, code, cycles), switched, held = await command(halves, at_check)
+    assert (result, code, cycles) == ("error", ERROR_ABORT, 2) and not any(held)
+    assert bench.out["masks"] == whole
+
+    # While waiting for publication, in every cycle: ignored, done once published
+    bench.publish_delay = 40
+
+    def while_publishing(bench, cycle):
+        bench.user_abort = int(bench.model.phase == "publish")
+
+    (result, code, _), switched, _ = await command(halves, while_publishing)
+    assert (result, code) == ("done", 0) and bench.out["masks"] == halves
+    bench.publish_delay = PUBLISH_DELAY
+
+    # With a label abort in the same cycle: one result, code 3
+    def with_label(bench, cycle):
+        bench.tx_idle = ALL_PORTS & ~(1 << 7)
+        bench.user_abort = bench.abort = int(cycle == 9)
+
+    (result, code, cycles), switched, _ = await command(whole, with_label)
+    assert (result, code, cycles) == ("error", ERROR_ABORT, 10) and not switched
+
+    # With the expiry of the timeout in the same cycle: code 3
+    def with_timeout(bench, cycle):
+        bench.tx_idle = ALL_PORTS & ~(1 << 7)
+        bench.user_abort = int(cycle == 2 + 20)
+
+    (result, code, cycles), switched, _ = await command(whole, with_timeout, timeout=20)
+    assert (result, code, cycles) == ("error", ERROR_ABORT, 23) and not switched
+    assert bench.out["masks"] == halves
+
+    # While idle: nothing happens, and the next command is not disturbed
+    bench.user_abort = 1
+    await idle_cycles(bench, 4)
+    assert bench.out["error"] == 0 and bench.out["busy"] == 0
+    bench.user_abort = 0
+    (result, code, _), switched, _ = await command(whole, lambda bench, cycle: None)
+    assert (result, code) == ("done", 0) and bench.out["masks"] == whole
+
+
+@cocotb.test()
+async def test_hold_until_publication(dut):
+    """The region stays held after the switch until the publication pulse, however late."""
+    bench = await new_bench(dut)
+    masks = [0x1F] * NUM_PORTS
+    for delay in (1, 2, 7, 33, 400, 1500):
+        bench.publish_delay = delay
+        # Stray publication pulses while idle and while waiting for the drain are ignored
+        stray_start = bench.cycle
+        bench.stray_published = {stray_start + 1, stray_start + 6, stray_start + 12}
+        holds = []
+
+        def busy_port(bench, start=stray_start, holds=holds):
+            holds.append((bench.cycle, bench.out["hold"], bench.out["switch"]))
+            bench.tx_idle = ALL_PORTS if bench.cycle - start >= 14 else ALL_PORTS & ~(1 << 21)
+
+        await idle_cycles(bench, 3)
+        result, code, _ = await bench.run_command(0, 0x3F, masks, busy_port, limit=delay + 100)
+        assert (result, code) == ("done", 0), (delay, result, code)
+        switch = [cycle for cycle, _, pulse in holds if pulse][-1]
+        done = bench.cycle
+        assert done - switch == delay + 1, (delay, switch, done)
+        assert switch > stray_start + 14
+        assert all(hold == ALL_PORTS for cycle, hold, _ in holds if cycle >= switch)
+        assert bench.out["hold"] == 0
+        bench.stray_published = set()
+        bench.tx_idle = ALL_PORTS
+        masks = [ALL_FREE] * NUM_PORTS if masks[0] == 0x1F else [0x1F] * NUM_PORTS
+    bench.publish_delay = PUBLISH_DELAY
 
 
 @cocotb.test()
@@ -607,7 +753,7 @@ async def test_reset_during_command(dut):
     result, code, _ = await bench.run_command(0, 0x3F, split)
     assert (result, code) == ("done", 0)
 
-    # Reset while the switch settles
+    # Reset while waiting for publication
     bench.shadow = [0x0F] * NUM_PORTS
     bench.command = (0, 0x3F)
     for _ in range(30):
@@ -673,7 +819,7 @@ async def test_token(dut):
     # Token quiet time after the release, then the region's quiet window
     assert switch_at >= release_cycle + TOKEN_QUIET_CYCLES + QUIET_CYCLES, (switch_at,
                                                                            release_cycle)
-    await run(SETTLE_CYCLES + 2)
+    await run(HELD_AFTER_SWITCH + 2)
     assert bench.out["masks"] == split
 
     # Two halves: both ask and both hold at once
@@ -693,7 +839,7 @@ async def test_token(dut):
     await run(10)
     assert not (bench.out["grant"] >> 5) & 1, "idle held port granted"
     bench.request = 0
-    await run(SETTLE_CYCLES + 4)
+    await run(HELD_AFTER_SWITCH + 4)
     assert bench.out["masks"] == [ALL_FREE] * NUM_PORTS
 
     bench.shadow = split
@@ -708,13 +854,13 @@ async def test_token(dut):
     assert bench.out["busy"] == 1 and bench.out["masks"] == [ALL_FREE] * NUM_PORTS
     bench.request = 0
     bench.release = 1 << 5
-    await run(TOKEN_QUIET_CYCLES + QUIET_CYCLES + SETTLE_CYCLES + 8)
+    await run(TOKEN_QUIET_CYCLES + QUIET_CYCLES + HELD_AFTER_SWITCH + 8)
     assert bench.out["busy"] == 0 and bench.out["masks"] == split
 
     # Merge back: one token for 64 ports again
     bench.shadow = [ALL_FREE] * NUM_PORTS
     bench.command = (0, 0x3F)
-    await run(QUIET_CYCLES + SETTLE_CYCLES + 6)
+    await run(QUIET_CYCLES + HELD_AFTER_SWITCH + 6)
     assert bench.out["masks"] == [ALL_FREE] * NUM_PORTS
     bench.request = (1 << 3) | (1 << 40)
     await run(6)
@@ -723,7 +869,7 @@ async def test_token(dut):
 
 @cocotb.test()
 async def test_random_commands(dut):
-    """Random valid and invalid commands with random traffic, aborts and timeouts."""
+    """Random commands with random traffic, aborts, timeouts and publication delays."""
     rng = random.Random(23)
     bench = await new_bench(dut)
     results = {}
@@ -752,14 +898,17 @@ async def test_random_commands(dut):
         busy = rng.sample(range(NUM_PORTS), rng.randint(0, 16))
         activity = traffic(rng, busy, 1, 50, 6)
         abort_at = bench.cycle + rng.randint(2, 80) if rng.random() < 0.25 else None
+        user_abort_at = bench.cycle + rng.randint(1, 80) if rng.random() < 0.2 else None
+        bench.publish_delay = rng.choice([1, 3, PUBLISH_DELAY, rng.randint(1, 120)])
 
-        def ports(bench, activity=activity, abort_at=abort_at):
+        def ports(bench, activity=activity, abort_at=abort_at, user_abort_at=user_abort_at):
             activity(bench)
             bench.abort = int(bench.cycle == abort_at)
+            bench.user_abort = int(bench.cycle == user_abort_at)
 
         result, code, _ = await bench.run_command(base, mask, new, ports)
         results[(result, code)] = results.get((result, code), 0) + 1
-        bench.abort = 0
+        bench.abort = bench.user_abort = 0
         await idle_cycles(bench, rng.randint(0, 4))
     dut._log.info("results: %s", results)
     assert len(results) == 4, results
