@@ -139,7 +139,7 @@ the path, and later packets of the same ingress wait behind it.
      - 17th beat seen, packet aborted in flight and the rest discarded up to ``tlast``
    * - 4
      - undeliverable
-     - retry limit reached (the limit is off after reset)
+     - retry limit reached (the limit is 4 after reset, see the end-to-end protocol)
    * - 5
      - dropped
      - outstanding packet dropped because its pair became unreachable, or multicast member
@@ -271,10 +271,17 @@ when the path bit is set.
 The primary path from S to D uses stage-i output link ``d[m-1..i] s[i-1..0]``. The
 secondary path uses ``d[m-1..i] s[i-1..1] ~s0`` and exists only when the stage-m box of S
 is enabled. When the stage-0 box of D is bypassed a path is usable only if its stage-1
-output link already equals D. A path is clean when no label covers any of its links. The
-primary path is used when it is clean and usable, otherwise the secondary path, otherwise
-the pair is unreachable. A pair is unreachable when either its data path (S to D) or its
-acknowledgment path (D to S) is unavailable.
+output link already equals D. A path is clean when no label covers any of its links and
+none of its links is purged. The primary path is used when it is clean and usable,
+otherwise the secondary path, otherwise the pair is unreachable. A pair is unreachable
+when either its data path (S to D) or its acknowledgment path (D to S) is unavailable.
+
+A purged link is one that the fault manager declared dead without a label, because all
+eight label entries were taken (``FAULT_STATUS`` bit 1). It is treated exactly like a
+labelled link. The purged links are published together with the labels, and a purge or
+its release bumps the generation of every partition whose pairs it changes, as a label
+change does. Packets outstanding to a pair that becomes unreachable this way are dropped
+and reported with code 5, as for labels.
 
 Multicast takes the primary tree. Members whose unicast path is not the primary path
 receive unicast copies instead. A receiver checks a data head's ``dest`` against its own
@@ -309,22 +316,65 @@ A valid command runs in three steps:
    cycles.
 #. Switch. The masks of the region's ports and the forced bits of every box with both
    links in the region change in one cycle. No box with a link outside the region
-   changes. The region stays held for 8 more cycles, then the command is done.
+   changes. The region stays held until the fault manager's update that follows the
+   switch is visible at the ports, then the command is done.
 
 The switch is taken at the earliest in the 5th cycle of the hold, and the new masks are
 active from the next cycle. Counting rising edges from the one that completes the
 ``PART_CMD`` write, the hold begins on the 2nd edge, and on a region that is already idle
-the masks change on the 7th edge and the hold ends and the command reports done on the
-15th. The fault manager republishes the region's stage-m enables, from the labels that
-lie in each new partition, and generation 0 for every port whose mask changed, while the
-region is still held.
+the masks change on the 7th edge.
+
+After the switch the fault manager publishes the region's stage-m enables, from the labels
+that lie in each new partition, and generation 0 for every port whose mask changed. It
+does so after every switch, also when nothing changes. The region stays held until that
+update is visible at the ports. The fault manager reports this with a one-cycle pulse,
+and the hold ends and the command reports done on the edge that samples it. No first beat
+of the region is therefore accepted before its ports see the new enables and generations,
+and no pair of the region is refused for want of a stage-m box that the update enables. The number of edges to done depends on the
+update, which waits for the fabric to switch stage-m boxes at worm boundaries (see the
+fault manager note). This note states no fixed count for it, and none has been measured
+for the block with the fault manager driving the handshake.
 
 ``PART_TIMEOUT`` limits the wait. When it is T (not 0) and the switch has not been taken
 in the first T cycles of the hold, the command ends with code 2 and nothing switched.
 While the command waits, a fault label that lands in the region ends it with code 3 and
-nothing switched. Where two of these meet in one cycle, code 3 comes before code 2, and
-both come before the switch. A rejected command reports on the 2nd edge after the write.
+nothing switched. A rejected command reports on the 2nd edge after the write.
 ``PART_STATUS`` shows a result from the edge after it is reported.
+
+Software aborts a running command by writing ``PART_CMD`` with bit 30 set while
+``PART_STATUS`` shows busy. That write is never refused for being made while busy, and
+its other bits are ignored. A command that has not switched ends with code 3, its region
+keeps its old masks and forced bits, the hold is released, and the region runs on as
+before the command. The abort reaches the controller in the cycle after the write's access
+phase, so the command ends on the edge after the abort write completes and ``PART_STATUS``
+shows the error from the edge after that. An abort that arrives after the switch has no
+effect and the command ends with done. While not busy, a write with bit 30 set does
+nothing beyond what its bit 31 does, and is not an error.
+
+.. list-table:: Partition command events that meet in one cycle
+   :header-rows: 1
+
+   * - events in the same cycle
+     - outcome
+   * - software abort and switch (abort write completing on the 6th edge after the go on
+       an idle region)
+     - the abort wins: code 3, nothing switched, hold released
+   * - label abort and switch
+     - the abort wins: code 3, nothing switched
+   * - software abort and expiry of ``PART_TIMEOUT``
+     - code 3
+   * - label abort and expiry of ``PART_TIMEOUT``
+     - code 3
+   * - software abort and label abort
+     - one result, code 3
+   * - expiry of ``PART_TIMEOUT`` and switch
+     - code 2, nothing switched
+   * - software abort after the switch (abort write completing on the 7th edge after the
+       go on an idle region, or later)
+     - ignored, the command ends with done
+
+An abort write that completes before the 6th edge reaches the command while it waits, and
+ends it with code 3 as well.
 
 .. list-table:: Partition command results
    :header-rows: 1
@@ -338,10 +388,11 @@ both come before the switch. A rejected command reports on the 2nd edge after th
    * - 2
      - timeout
    * - 3
-     - aborted by a fault label
+     - aborted by a fault label or by software
 
 With ``PART_TIMEOUT`` at 0, a region whose tile stops in the middle of a packet, or whose
-consumer holds ``tready`` low, keeps the command waiting, and only a reset ends it.
+consumer holds ``tready`` low, keeps the command waiting until software aborts it or a
+reset ends it.
 
 Each partition has one multicast token. After a split each new partition has its own
 token, and after a merge the merged partition has one. No port of the region holds a
@@ -387,12 +438,21 @@ generation, or whose CRC-6 fails, are dropped.
 
 A timer per outstanding packet resends, on expiry, every outstanding packet to that
 destination in order, with the retransmit flag set. Only the oldest packet to a
-destination runs an expiring timer. The optional retry limit (off after reset) drops the
-oldest packet outstanding to a destination after that many resends and reports it with
-code 4. It never drops a younger packet while an older one to the same destination is
-outstanding. Only resends caused by an expiry of the packet's own timer count. Resends
-made while the packet is not the oldest, after an older packet is dropped or at a
-generation bump do not, so a packet that becomes the oldest starts with the whole limit.
+destination runs an expiring timer. The retry limit drops the oldest packet outstanding
+to a destination after that many resends and reports it with code 4. It never drops a
+younger packet while an older one to the same destination is outstanding. Only resends
+caused by an expiry of the packet's own timer count. Resends made while the packet is not
+the oldest, after an older packet is dropped or at a generation bump do not, so a packet
+that becomes the oldest starts with the whole limit.
+
+The retry limit is 4 after reset, and 0 turns it off. A packet is then dropped only at
+an expiry of its own timer that follows four resends by such expiries. At the reset
+timeout of 1,024 cycles those four take 4,096 cycles, more than the recovery bound of
+1,500 cycles plus a resend round trip, so no packet of a flow that recovers within the
+bound is reported. A
+pair that never recovers is reported instead of resending for ever. A consumer that holds
+``tready`` low for longer than the limit times the timeout can see a packet reported with
+code 4 that is still delivered later.
 
 The generation (2 bits) is equal for all ports of a partition and is bumped by the fault
 manager when a label, enable or bypass change affects that partition. The receiver drops
@@ -459,6 +519,16 @@ for that worm. Software therefore cannot turn the watchdog off while faults are 
 
 Labels that the fault manager makes from error counts are taken whatever the watchdog
 limit.
+
+Labels never cover a port's own injection and ejection links, so their events go to
+``LINK_EVENT[p]`` instead, with injection events in bits 3:0 and ejection events in bits
+11:8 (parity, misroute, watchdog and overflow from bit 0 up). Parity, misroute and
+overflow of the injection link are reported by the fabric input that receives it at
+stage m, and its watchdog by the port's transmitter. Parity, misroute and overflow of the
+ejection link are reported by the port's receiver, and its watchdog by the box that sends
+on it (the stage-0 box, or the stage-1 box behind a bypassed stage-0 box). Both ends'
+events set the same bits, count towards ``PORT_FAULT_LO`` and ``PORT_FAULT_HI`` against
+``FAULT_THRESHOLD``, and raise interrupt bits 6 and 8.
 
 Reset
 =====

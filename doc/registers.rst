@@ -51,7 +51,7 @@ named beside it.
    * - 0x018
      - ``RETRY_LIMIT``
      - RW, shadow of ``CFG_COMMIT``
-     - [3:0] resends before a packet is dropped, 0 is off. Reset 0.
+     - [3:0] resends before a packet is dropped, 0 is off. Reset 4 (see Retry limit).
    * - 0x01C
      - ``FAULT_THRESHOLD``
      - RW, shadow of ``CFG_COMMIT``
@@ -67,7 +67,8 @@ named beside it.
    * - 0x030
      - ``PART_CMD``
      - WO
-     - [5:0] region base, [13:8] region mask (the free bits of the region), bit 31 go
+     - [5:0] region base, [13:8] region mask (the free bits of the region), bit 30 abort
+       (taken only while busy), bit 31 go
    * - 0x034
      - ``PART_STATUS``
      - RO
@@ -171,7 +172,7 @@ named beside it.
    * - 0x0E8
      - ``RETRY_LIMIT_ACTIVE``
      - RO
-     - retry limit in use. Reset 0.
+     - retry limit in use. Reset 4.
    * - 0x0EC
      - ``FAULT_THRESHOLD_ACTIVE``
      - RO
@@ -272,8 +273,8 @@ The slave answers ``PSLVERR`` and changes nothing in these cases:
 - an address that is not in the map, including one that is not word aligned;
 - a write to a read-only register;
 - a write with ``PPROT[0]`` low (an unprivileged access);
-- a write to ``PART_MASK``, ``PART_TIMEOUT`` or ``PART_CMD`` while ``PART_STATUS`` shows
-  busy;
+- a write to ``PART_MASK`` or ``PART_TIMEOUT`` while ``PART_STATUS`` shows busy, and a
+  write to ``PART_CMD`` while busy that does not set bit 30 (abort);
 - a ``CFG_COMMIT`` or ``FAULT_COMMIT`` refused by the watchdog rule below.
 
 Reads by unprivileged masters are allowed, and a clearing read clears whatever its
@@ -305,6 +306,20 @@ Labels that the fault manager makes from error counts are not refused. A parity 
 misroute label made while the watchdog is off can therefore still start a stage-m switch
 that waits for ever, and software that runs with the watchdog off must accept that.
 
+Retry limit
+===========
+
+The retry limit drops the oldest packet outstanding to a destination at the expiry of its
+own retransmission timer that follows that many resends by such expiries, and reports it
+with ingress status code 4. It resets to 4. Four expiries at the reset timeout of 1,024
+cycles take 4,096 cycles. A flow that recovers within the recovery bound of 1,500 cycles
+gets its acknowledgment after at most 1,500 cycles plus a resend round trip of about 60
+cycles, well inside that time, so no packet of such a flow is reported. A pair that never recovers, for example across a
+purged link that the fault manager could not label, is reported instead of resending for
+ever. A consumer that holds ``tready`` low for longer than the limit times the timeout can
+see a packet reported with code 4 that its receiver still delivers later. Software that
+must avoid this raises the limit or the timeout, or writes 0 to turn the limit off.
+
 Partition commands
 ==================
 
@@ -321,7 +336,35 @@ never held.
 ``PART_STATUS`` shows busy from the go until the result is visible, so software can poll
 for busy low and then read done and error. Done and error stay set until the next go.
 While busy, the shadow masks, the timeout and the command cannot be written (see
-Errors). ``CFG_COMMIT`` and ``FAULT_COMMIT`` are taken while a command is busy.
+Errors), except for an abort. ``CFG_COMMIT`` and ``FAULT_COMMIT`` are taken while a command
+is busy.
+
+After the switch the region stays held until the fault manager has published the update
+that follows the switch (the region's stage-m enables and generation 0 for its ports) and
+the ports see it. Only then is the command done and busy cleared. The fault manager
+publishes after every switch, so this wait always ends, but its length depends on that
+update (see the fault manager note).
+
+Abort
+-----
+
+A ``PART_CMD`` write with bit 30 set while ``PART_STATUS`` shows busy aborts the command.
+Such a write is never refused for being made while busy, and its other bits are ignored
+(bit 31 starts no command). A command that has not switched ends with error code 3, its
+region keeps its old masks and is released, and interrupt bit 4 is set. This ends a
+command that waits for ever with ``PART_TIMEOUT`` at 0, for example behind a stopped tile.
+Once the masks have switched an abort has no effect, and the command ends with done when
+the fault manager has published. While not busy, bit 30 does nothing and is not an error,
+and a write with bits 30 and 31 set starts a command as if bit 30 were clear. A write
+whose byte strobe 3 is low sets neither bit. An unprivileged write is refused as any
+write is.
+
+Counting rising edges from the one that completes the ``PART_CMD`` go on an idle region,
+the masks change on the 7th. An abort write that completes on the 6th edge or earlier
+meets the command before the switch (on the 6th edge it reaches the controller in the
+switch cycle, and the abort wins). One that completes on the 7th edge or later comes after
+the switch and has no effect. ``PART_STATUS`` shows the error from the 2nd edge after the
+abort write completes.
 
 .. list-table:: Partition command error codes
    :header-rows: 1
@@ -336,13 +379,13 @@ Errors). ``CFG_COMMIT`` and ``FAULT_COMMIT`` are taken while a command is busy.
    * - 2
      - timeout: the region did not drain within ``PART_TIMEOUT`` cycles, nothing switched
    * - 3
-     - aborted: a fault label inside the region arrived before the switch, nothing
-       switched
+     - aborted: a fault label inside the region, or a software abort, arrived before the
+       switch, nothing switched
 
 A label that reaches the fault manager while a command waits for its region to drain,
 from a ``FAULT_COMMIT`` or from the error counts, aborts that command when the label
 covers a link of the region. Once the masks have switched, a command is no longer
-aborted.
+aborted, neither by a label nor by software.
 
 Fault configuration
 ===================
@@ -356,7 +399,10 @@ switch, the first step appears after the 6th edge, the labels after the 13th and
 ``CRITERION_FAIL`` after the 15th. A partition command switches ``PART_MASK_ACTIVE`` after
 the 7th edge from its write on an idle region, and the region's generations restart at 0
 one edge later. The control unit test ``test_publication_latency`` measures these
-numbers (``make test``).
+numbers (``make test``) on the fault manager's own outputs, before the register stage
+that delays the published state on its way to the ports. The edge on which a partition
+command reports done follows the fault manager's publication and is not measured by that
+test.
 
 - A label is held only when its valid bit is set and its stage lies between 1 and m.
   Any other label reads back from ``LABEL`` as 0.
@@ -382,7 +428,10 @@ leaves free being ignored. Such a pair leaves some source and destination with b
 primary and the secondary path cut.
 
 ``FAULT_STATUS`` bit 1 is set when the fault manager has a label to add and all eight
-entries are taken. The link is still purged, and pairs across it depend on software.
+entries are taken. The link is then purged (dead without a label). Path selection treats
+a purged link like a labelled one: a pair across it takes its other path when that is
+clear and is refused, reported unreachable, when it is not. A purge or its release bumps
+the generation of the partitions whose pairs it changes.
 
 Event registers
 ===============
@@ -396,7 +445,44 @@ then the lowest box input (box in [12:8], input in bit 4), and the others are co
 injection link carries flits from the port's transmitter into the fabric and the
 ejection link carries them out to its receiver. Parity and misroute are reported by the
 receiving end of the link, watchdog by the sending end, and overflow (a flit dropped at a
-full FIFO) by the receiving end. Labels never cover these links, so these bits,
+full FIFO) by the receiving end. The block ORs the events of both ends of a link before
+they reach the register block and the fault manager, so every bit has a source:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - event
+     - reported by
+   * - 0
+     - injection link parity error
+     - the stage-m input that receives the link
+   * - 1
+     - injection link misroute
+     - the stage-m input that receives the link
+   * - 2
+     - injection link watchdog expiry
+     - the port's transmitter
+   * - 3
+     - injection link overflow
+     - the stage-m input that receives the link
+   * - 8
+     - ejection link parity error
+     - the port's receiver
+   * - 9
+     - ejection link misroute
+     - the port's receiver
+   * - 10
+     - ejection link watchdog expiry
+     - the ejection link's sender, the stage-0 box, or the stage-1 box behind a bypassed
+       stage-0 box
+   * - 11
+     - ejection link overflow
+     - the port's receiver
+
+``LINK_EVENT_PORTS_LO`` and ``LINK_EVENT_PORTS_HI``, ``PORT_FAULT_LO`` and
+``PORT_FAULT_HI`` and interrupt bits 6 and 8 follow these bits, and take the fabric's
+events exactly as the ports' own. Labels never cover these links, so these bits,
 ``PORT_FAULT_LO``, ``PORT_FAULT_HI`` and interrupt bits 6 and 8 are how software learns of
 a fault on them. Events on the links inside the fabric go to the fault manager and appear
 as labels.
@@ -454,6 +540,16 @@ Where hardware and software meet on one field in the same cycle, nothing is lost
    * - fault manager
      - a ``FAULT_COMMIT`` while the previous one is still being published
      - both are applied in order, and the published state ends at the second
+   * - partition command
+     - a ``PART_CMD`` abort and the switch (abort write completing on the 6th edge after
+       the go on an idle region)
+     - the abort wins, code 3, nothing switched
+   * - partition command
+     - a ``PART_CMD`` abort and the expiry of ``PART_TIMEOUT``
+     - code 3
+   * - partition command
+     - a ``PART_CMD`` abort and a label abort
+     - one result, code 3
 
 ``FAULT_STATUS`` bit 1 is cleared only by clearing ``IRQ_STATUS`` bit 2. Shadow
 registers are written only by software, so a shadow write never races with the

@@ -178,8 +178,9 @@ module uk_part_ctl_chk
   assert property (part_fault_switch_o |-> !fault_part_published_i);
   a_hold_until_published :
   assert property ((part_tx_hold_o != '0) && (part_fault_switch_o || switched_q) &&
-      !(switched_q && fault_part_published_i) |=> (part_tx_hold_o == $past(part_tx_hold_o)) &&
-      part_csr_busy_o);
+      !(switched_q && fault_part_published_i) |=> (part_tx_hold_o == $past(
+      part_tx_hold_o
+  )) && part_csr_busy_o);
   a_release_on_published :
   assert property ((part_tx_hold_o != '0) && switched_q && fault_part_published_i |=>
       (part_tx_hold_o == '0) && part_csr_done_o);
@@ -202,7 +203,11 @@ module uk_part_ctl_chk
       part_csr_error_o && (part_csr_error_code_o == 2'd3));
   a_user_abort_masks_kept :
   assert property (part_csr_busy_o && !switched_q && !part_fault_switch_o && csr_part_abort_i |=>
-      $stable(part_all_free_mask_o) && $stable(part_fabric_forced_o) && (part_tx_hold_o == '0));
+      $stable(
+      part_all_free_mask_o
+  ) && $stable(
+      part_fabric_forced_o
+  ) && (part_tx_hold_o == '0));
   a_abort_after_switch_ignored :
   assert property ((switched_q || part_fault_switch_o) && csr_part_abort_i |=> !part_csr_error_o);
   a_timeout_result :

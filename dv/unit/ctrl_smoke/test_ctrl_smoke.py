@@ -24,6 +24,13 @@ NUM_LABELS = 8
 LABELS_EDGE = 13
 CRITERION_EDGE = 15
 MASKS_EDGE = 7
+# The fault manager of this build sends no publication pulse. The bench sends it this many
+# cycles after the switch pulse, the 8-cycle hold of the register note's edge counts.
+PUBLISH_DELAY = 7
+# Retry limit after reset and the figures it is derived from in the register note
+RETRY_LIMIT_RESET = 4
+RETRANS_TIMEOUT_RESET = 1024
+RECOVERY_BOUND = 1500
 PUBLISH_CYCLES = CRITERION_EDGE + 1
 PORT_BITS = NUM_PORTS - 1
 TOKEN_QUIET_CYCLES = 8  # number stated for the token in the register note
@@ -91,7 +98,7 @@ REFUSAL_CODES = (1, 2)
 RW_RESET = {
     WATCHDOG_LIMIT: (512, 0xFFFF),
     RETRANS_TIMEOUT: (1024, 0xFFFF),
-    RETRY_LIMIT: (0, 0xF),
+    RETRY_LIMIT: (4, 0xF),
     FAULT_THRESHOLD: (4, 0xFF),
     LEAK_PERIOD: (4096, 0xFFFF),
     PART_TIMEOUT: (0, 0xFFFF),
@@ -116,6 +123,8 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.cycle = 0
+        # Cycles from the switch pulse to the publication pulse that ends the hold
+        self.publish_delay = PUBLISH_DELAY
 
     async def start(self):
         dut = self.dut
@@ -128,8 +137,11 @@ class Bench:
                      "tx_status_code_i", "tx_event_i", "rx_event_i", "fabric_fault_stale_i",
                      "tx_fault_stale_i", "rx_fault_stale_i",
                      "tx_part_token_request_i", "tx_part_token_release_i",
-                     "fabric_part_mcast_present_i", "rx_part_mcast_present_i"):
+                     "fabric_part_mcast_present_i", "rx_part_mcast_present_i",
+                     "fault_part_published_i"):
             getattr(dut, name).value = 0
+        dut.tx_part_idle_i.value = (1 << NUM_PORTS) - 1
+        cocotb.start_soon(self._publisher())
         dut.accept_enable_i.value = 0
         dut.rst_ni.value = 0
         await self.cycles(3)
@@ -143,6 +155,21 @@ class Bench:
             await RisingEdge(self.dut.clk_i)
             self.cycle += 1
             assert self.cycle < CYCLE_LIMIT, "cycle watchdog expired"
+
+    async def _publisher(self):
+        """Publication pulse of the update that follows a switch, as the fault manager sends it."""
+        dut = self.dut
+        cycle = 0
+        target = None
+        while True:
+            await RisingEdge(dut.clk_i)
+            cycle += 1
+            dut.fault_part_published_i.value = int(cycle == target)
+            await ReadOnly()
+            if not get(dut.rst_ni):
+                target = None
+            elif get(dut.u_part_ctl.part_fault_switch_o):
+                target = cycle + self.publish_delay
 
     async def cycles(self, count):
         for _ in range(count):
@@ -909,8 +936,10 @@ async def test_reset_mid_update(dut):
         assert not get(dut.irq_o)
         for addr in (IRQ_STATUS, IRQ_ENABLE, LINK_EVENT + 4 * 5, LINK_EVENT + 4 * (NUM_PORTS - 1),
                      LINK_EVENT_PORTS_LO, LINK_EVENT_PORTS_HI, STATUS_COUNT + 4 * 7,
-                     RETRY_LIMIT, RETRY_LIMIT_ACTIVE, STAGE0_BOX_FAULT):
+                     STAGE0_BOX_FAULT):
             assert await bench.read(addr) == 0, f"{addr:#05x} after reset"
+        for addr in (RETRY_LIMIT, RETRY_LIMIT_ACTIVE):
+            assert await bench.read(addr) == RW_RESET[RETRY_LIMIT][0], f"{addr:#05x} after reset"
 
 
 @cocotb.test()
@@ -1112,7 +1141,7 @@ async def test_watchdog_fault_rule(dut):
     # Other fields of a refused commit stay as they were too.
     await bench.write(RETRY_LIMIT, 9)
     assert not await commit(CFG_COMMIT)
-    assert await bench.read(RETRY_LIMIT_ACTIVE) == 0
+    assert await bench.read(RETRY_LIMIT_ACTIVE) == RW_RESET[RETRY_LIMIT][0]
 
     # Faults cleared: the refusal lasts until the published state is clear as well.
     await bench.write(STAGE0_BOX_FAULT, 0)
@@ -1463,3 +1492,184 @@ async def test_port_link_faults(dut):
     assert await port_faults() == expected
     assert await bench.read(IRQ_STATUS) & IRQ_PORT_FAULT
     await bench.write(IRQ_ENABLE, 0)
+
+
+@cocotb.test()
+async def test_retry_limit_reset(dut):
+    """The retry limit is on after reset, at the value derived from the recovery bound."""
+    # Four expiries of the reset timeout outlast the recovery bound plus a resend round
+    # trip of about 60 cycles, the figures the register note derives the value from.
+    assert RETRY_LIMIT_RESET * RETRANS_TIMEOUT_RESET > RECOVERY_BOUND + 60
+    header = (Path(__file__).resolve().parents[3] / "sw" / "uk_min_regs.h").read_text()
+    match = re.search(r"#define UK_RETRY_LIMIT_RESET\s+(\d+)u", header)
+    assert match and int(match.group(1)) == RETRY_LIMIT_RESET, "header reset value"
+    bench = Bench(dut)
+    await bench.start()
+    await ReadOnly()
+    # uk_cfg_t: retry limit in [27:24]
+    assert (get(dut.csr_all_cfg_o) >> 24) & 0xF == RETRY_LIMIT_RESET
+    await RisingEdge(dut.clk_i)
+    assert await bench.read(RETRY_LIMIT) == RETRY_LIMIT_RESET
+    assert await bench.read(RETRY_LIMIT_ACTIVE) == RETRY_LIMIT_RESET
+
+    # Turned off by software, back at 4 after the next reset
+    await bench.write(RETRY_LIMIT, 0)
+    await bench.write(CFG_COMMIT, 1)
+    assert await bench.read(RETRY_LIMIT_ACTIVE) == 0
+    dut.rst_ni.value = 0
+    dut.accept_enable_i.value = 0
+    await bench.cycles(2)
+    dut.rst_ni.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.accept_enable_i.value = 1
+    await RisingEdge(dut.clk_i)
+    assert await bench.read(RETRY_LIMIT) == RETRY_LIMIT_RESET
+    assert await bench.read(RETRY_LIMIT_ACTIVE) == RETRY_LIMIT_RESET
+
+
+async def start_command(bench, masks, base, region_mask):
+    """Shadow masks and the go, returning right after the edge that completes the go."""
+    for port in range(NUM_PORTS):
+        await bench.write(PART_MASK + 4 * port, masks[port])
+    await bench.write(PART_CMD, (1 << 31) | (region_mask << 8) | base)
+
+
+async def wait_not_busy(bench, reads=100):
+    for _ in range(reads):
+        status = await bench.read(PART_STATUS)
+        if not status & 1:
+            return status
+    raise AssertionError("partition command stayed busy")
+
+
+def active_masks(dut):
+    value = get(dut.part_all_free_mask_o)
+    return [field(value, port, 6) for port in range(NUM_PORTS)]
+
+
+@cocotb.test()
+async def test_part_abort(dut):
+    """PART_CMD bit 30 aborts a running command with code 3, and does nothing while idle."""
+    bench = Bench(dut)
+    await bench.start()
+    whole = [0x3F] * NUM_PORTS
+    halves = [0x3F & ~(1 << (LOG_PORTS - 1))] * NUM_PORTS
+    all_ports = (1 << NUM_PORTS) - 1
+    abort_word = 1 << 30
+    await bench.write(IRQ_ENABLE, IRQ_ALL)
+
+    # While waiting for drain behind a stopped tile, with timeout 0
+    dut.tx_part_idle_i.value = all_ports & ~(1 << 3)
+    await start_command(bench, halves, 0, 0x3F)
+    await bench.cycles(40)
+    await ReadOnly()
+    assert get(dut.part_tx_hold_o) == all_ports, "region not held while draining"
+    await RisingEdge(dut.clk_i)
+    assert await bench.read(PART_STATUS) & 1
+    _, error = await bench.access(PART_CMD, True, (1 << 31) | 0x3F00, strobe=0x7)
+    assert error, "a busy write whose bit 30 is not written is refused"
+    _, error = await bench.access(PART_CMD, True, abort_word)
+    assert not error, "abort refused while busy"
+    # Taken by the controller in the cycle after the write, released on the next edge
+    await ReadOnly()
+    assert get(dut.part_tx_hold_o) == all_ports
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert get(dut.part_tx_hold_o) == 0, "region still held after the abort"
+    await RisingEdge(dut.clk_i)
+    status = await bench.read(PART_STATUS)
+    assert status == 0x304, f"status {status:#x} after an abort"
+    assert active_masks(dut) == whole
+    irq = await bench.read(IRQ_STATUS)
+    assert irq & (1 << 4) and not irq & (1 << 3), f"IRQ_STATUS {irq:#x}"
+    await bench.write(IRQ_STATUS, IRQ_ALL)
+
+    # The region resumes: the same command passes once the tile runs again
+    dut.tx_part_idle_i.value = all_ports
+    await start_command(bench, halves, 0, 0x3F)
+    assert await wait_not_busy(bench) & 0x306 == 0x2
+    assert active_masks(dut) == halves
+
+    # In the cycle of the switch. On an idle region the masks change on the 7th edge after
+    # the go, so an abort written back to back from the 4th edge on meets the switch.
+    for gap, expected in ((4, "aborted"), (5, "done")):
+        before = active_masks(dut)
+        target = whole if before == halves else halves
+        await start_command(bench, target, 0, 0x3F)
+        await bench.cycles(gap)
+        _, error = await bench.access(PART_CMD, True, abort_word)
+        assert not error, f"abort after {gap} edges refused"
+        status = await wait_not_busy(bench)
+        if expected == "aborted":
+            assert status == 0x304, f"gap {gap}: status {status:#x}"
+            assert active_masks(dut) == before
+        else:
+            assert status & 0x306 == 0x2, f"gap {gap}: status {status:#x}"
+            assert active_masks(dut) == target
+
+    # While idle, bit 30 alone is no error and keeps the last result, and bit 30 with the
+    # go starts a command as usual
+    before = active_masks(dut)
+    last = await bench.read(PART_STATUS)
+    _, error = await bench.access(PART_CMD, True, abort_word)
+    assert not error, "abort while idle answered PSLVERR"
+    await bench.cycles(12)
+    assert await bench.read(PART_STATUS) == last
+    assert active_masks(dut) == before
+    target = whole if before == halves else halves
+    await start_command(bench, target, 0, 0x3F)
+    await bench.write(PART_CMD, abort_word | (1 << 31))  # busy: only the abort is taken
+    assert await wait_not_busy(bench) == 0x304
+    for port in range(NUM_PORTS):
+        await bench.write(PART_MASK + 4 * port, target[port])
+    await bench.write(PART_CMD, abort_word | (1 << 31) | 0x3F00)
+    assert await wait_not_busy(bench) & 0x306 == 0x2
+    assert active_masks(dut) == target
+
+    # While waiting for publication: ignored, done once published
+    bench.publish_delay = 60
+    before = active_masks(dut)
+    target = whole if before == halves else halves
+    await start_command(bench, target, 0, 0x3F)
+    await bench.cycles(12)
+    await ReadOnly()
+    assert active_masks(dut) == target and get(dut.part_tx_hold_o) == all_ports
+    await RisingEdge(dut.clk_i)
+    _, error = await bench.access(PART_CMD, True, abort_word)
+    assert not error
+    assert await wait_not_busy(bench) & 0x306 == 0x2
+    assert active_masks(dut) == target
+
+
+@cocotb.test()
+async def test_hold_until_publication(dut):
+    """After the switch the region stays held and busy until the publication pulse."""
+    bench = Bench(dut)
+    await bench.start()
+    all_ports = (1 << NUM_PORTS) - 1
+    whole = [0x3F] * NUM_PORTS
+    halves = [0x3F & ~(1 << (LOG_PORTS - 1))] * NUM_PORTS
+    masks = halves
+    for delay in (1, 30, 700):
+        bench.publish_delay = delay
+        await start_command(bench, masks, 0, 0x3F)
+        start = bench.cycle
+        switch = None
+        held = []
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if get(dut.u_part_ctl.part_fault_switch_o):
+                switch = bench.cycle
+            if switch is not None:
+                held.append(get(dut.part_tx_hold_o))
+                if get(dut.u_part_ctl.part_csr_done_o):
+                    break
+            assert bench.cycle - start < delay + 50, "command did not end"
+        # Held from the switch through the publication cycle, released with done
+        assert len(held) == delay + 2, (delay, len(held))
+        assert all(hold == all_ports for hold in held[:-1]) and held[-1] == 0
+        await RisingEdge(dut.clk_i)
+        assert await bench.read(PART_STATUS) & 0x7 == 0x2
+        assert active_masks(dut) == masks
+        masks = whole if masks == halves else halves

@@ -32,6 +32,7 @@ module uk_ctrl_smoke_top
     output logic      [   LogPorts:0][ NumPorts-1:0] fault_fabric_dead_o,
     output logic      [ NumPorts-1:0][AddrWidth-1:0] part_all_free_mask_o,
     output logic      [   LogPorts:0][ NumBoxes-1:0] part_fabric_forced_o,
+    output logic      [ NumPorts-1:0]                part_tx_hold_o,
 
     // UNIT INPUTS DRIVEN BY THE TESTBENCH
     input  logic           [NumBoxes-1:0]                           fabric_all_stagem_active_i,
@@ -45,6 +46,10 @@ module uk_ctrl_smoke_top
     input  logic           [NumPorts-1:0]                           fabric_fault_stale_i,
     input  logic           [NumPorts-1:0]                           tx_fault_stale_i,
     input  logic           [NumPorts-1:0]                           rx_fault_stale_i,
+    input  logic           [NumPorts-1:0]                           tx_part_idle_i,
+    // The fault manager of this build has no publication output, so the testbench
+    // drives the pulse that ends the region's hold.
+    input  logic                                                    fault_part_published_i,
     input  logic           [NumPorts-1:0]                           tx_part_token_request_i,
     input  logic           [NumPorts-1:0]                           tx_part_token_release_i,
     output logic           [NumPorts-1:0]                           part_tx_token_grant_o,
@@ -57,6 +62,7 @@ module uk_ctrl_smoke_top
   logic      [ AddrWidth-1:0]                csr_part_region_base;
   logic      [ AddrWidth-1:0]                csr_part_region_mask;
   logic      [TimerWidth-1:0]                csr_part_timeout;
+  logic                                      csr_part_abort;
   logic                                      part_csr_busy;
   logic                                      part_csr_done;
   logic                                      part_csr_error;
@@ -69,10 +75,6 @@ module uk_ctrl_smoke_top
   // The fabric is not in this testbench, so the stage-m cut has no receiver.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [  NumBoxes-1:0]                fault_fabric_stagem_fault;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Ingress hold is tied low in this part of the partition control.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      [  NumPorts-1:0]                part_tx_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                      csr_fault_commit;
@@ -129,14 +131,15 @@ module uk_ctrl_smoke_top
       .csr_part_region_base_i     (csr_part_region_base),
       .csr_part_region_mask_i     (csr_part_region_mask),
       .csr_part_timeout_i         (csr_part_timeout),
+      .csr_part_abort_i           (csr_part_abort),
       .part_csr_busy_o            (part_csr_busy),
       .part_csr_done_o            (part_csr_done),
       .part_csr_error_o           (part_csr_error),
       .part_csr_error_code_o      (part_csr_error_code),
       .part_all_free_mask_o       (part_all_free_mask_o),
       .part_fabric_forced_o       (part_fabric_forced_o),
-      .part_tx_hold_o             (part_tx_hold),
-      .tx_part_idle_i             ('1),
+      .part_tx_hold_o             (part_tx_hold_o),
+      .tx_part_idle_i             (tx_part_idle_i),
       .rx_part_idle_i             ('1),
       .part_fabric_region_base_o  (part_fabric_region_base),
       .part_fabric_region_mask_o  (part_fabric_region_mask),
@@ -144,6 +147,7 @@ module uk_ctrl_smoke_top
       .part_fault_switch_o        (part_fault_switch),
       .fabric_part_drained_i      (1'b1),
       .fault_part_abort_i         (fault_part_abort),
+      .fault_part_published_i     (fault_part_published_i),
       .tx_part_token_request_i    (tx_part_token_request_i),
       .tx_part_token_release_i    (tx_part_token_release_i),
       .part_tx_token_grant_o      (part_tx_token_grant_o),
@@ -172,6 +176,7 @@ module uk_ctrl_smoke_top
       .csr_part_region_base_o      (csr_part_region_base),
       .csr_part_region_mask_o      (csr_part_region_mask),
       .csr_part_timeout_o          (csr_part_timeout),
+      .csr_part_abort_o            (csr_part_abort),
       .part_csr_busy_i             (part_csr_busy),
       .part_csr_done_i             (part_csr_done),
       .part_csr_error_i            (part_csr_error),
