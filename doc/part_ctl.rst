@@ -48,7 +48,7 @@ The switch is taken in a ``PART_DRAIN`` cycle t when all of the following hold:
 - in cycles t-4 to t, every port of the region had ``tx_part_idle_i`` and
   ``rx_part_idle_i`` high and neither held the multicast token nor was in its quiet time;
 - ``fabric_part_drained_i`` is high in cycle t;
-- ``fault_part_abort_i`` is low and the timeout has not expired.
+- ``fault_part_abort_i`` and ``csr_part_abort_i`` are low and the timeout has not expired.
 
 The fabric's drain bit in cycle t describes the region in cycles t-4 and t-3. We therefore
 also need the ports idle from t-4 on. An idle transmitter injects nothing and an idle
@@ -77,8 +77,8 @@ and is ignored.
 We wait for the pulse rather than for a count of cycles because the fault manager's update
 can take far longer than any fixed count (it waits for stage-m boxes to switch at worm
 boundaries). ``uk_min`` ties ``fault_part_published_i`` to a stand-in until the fault
-manager drives it, the switch pulse delayed by seven cycles, which gives the former 8-cycle
-hold.
+manager drives it, the switch pulse delayed by seven cycles, which holds the region for 8
+cycles after the switch.
 
 Software abort
 ==============

@@ -345,27 +345,6 @@ the ports see it. Only then is the command done and busy cleared. The fault mana
 publishes after every switch, so this wait always ends, but its length depends on that
 update (see the fault manager note).
 
-Abort
------
-
-A ``PART_CMD`` write with bit 30 set while ``PART_STATUS`` shows busy aborts the command.
-Such a write is never refused for being made while busy, and its other bits are ignored
-(bit 31 starts no command). A command that has not switched ends with error code 3, its
-region keeps its old masks and is released, and interrupt bit 4 is set. This ends a
-command that waits for ever with ``PART_TIMEOUT`` at 0, for example behind a stopped tile.
-Once the masks have switched an abort has no effect, and the command ends with done when
-the fault manager has published. While not busy, bit 30 does nothing and is not an error,
-and a write with bits 30 and 31 set starts a command as if bit 30 were clear. A write
-whose byte strobe 3 is low sets neither bit. An unprivileged write is refused as any
-write is.
-
-Counting rising edges from the one that completes the ``PART_CMD`` go on an idle region,
-the masks change on the 7th. An abort write that completes on the 6th edge or earlier
-meets the command before the switch (on the 6th edge it reaches the controller in the
-switch cycle, and the abort wins). One that completes on the 7th edge or later comes after
-the switch and has no effect. ``PART_STATUS`` shows the error from the 2nd edge after the
-abort write completes.
-
 .. list-table:: Partition command error codes
    :header-rows: 1
 
@@ -386,6 +365,27 @@ A label that reaches the fault manager while a command waits for its region to d
 from a ``FAULT_COMMIT`` or from the error counts, aborts that command when the label
 covers a link of the region. Once the masks have switched, a command is no longer
 aborted, neither by a label nor by software.
+
+Abort
+-----
+
+A ``PART_CMD`` write with bit 30 set while ``PART_STATUS`` shows busy aborts the command.
+Such a write is never refused for being made while busy, and its other bits are ignored
+(bit 31 starts no command). A command that has not switched ends with error code 3, its
+region keeps its old masks and is released, and interrupt bit 4 is set. This ends a
+command that waits for ever with ``PART_TIMEOUT`` at 0, for example behind a stopped tile.
+Once the masks have switched an abort has no effect, and the command ends with done when
+the fault manager has published. While not busy, bit 30 does nothing and is not an error,
+and a write with bits 30 and 31 set starts a command as if bit 30 were clear. A write
+whose byte strobe 3 is low sets neither bit, so while busy it is refused like any other
+``PART_CMD`` write. An unprivileged write is refused as any write is.
+
+Counting rising edges from the one that completes the ``PART_CMD`` go on an idle region,
+the masks change on the 7th. An abort write that completes on the 6th edge or earlier
+meets the command before the switch (on the 6th edge it reaches the controller in the
+switch cycle, and the abort wins). One that completes on the 7th edge or later comes after
+the switch and has no effect. ``PART_STATUS`` shows the error from the 2nd edge after the
+abort write completes.
 
 Fault configuration
 ===================
