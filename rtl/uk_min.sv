@@ -137,6 +137,11 @@ module uk_min
 
   // NETWORK INTERFACES
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Not read until the fabric's stage-m exit check takes it.
+    logic tx_fabric_exchange;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     uk_ni_tx u_ni_tx (
         .clk_i                (clk_i),
         .rst_ni               (rst_sync_n),
@@ -152,6 +157,7 @@ module uk_min
         .tx_tile_status_code_o(tx_tile_status_code_o[port]),
         .tx_tile_status_dest_o(tx_tile_status_dest_o[port]),
         .tx_fabric_flit_o     (tx_fabric_flit[port]),
+        .tx_fabric_exchange_o (tx_fabric_exchange),
         .fabric_tx_rsp_i      (fabric_tx_rsp[port]),
         .fabric_tx_hold_i     (fabric_tx_hold[port]),
         .fabric_tx_resync_i   (fabric_tx_resync[port]),
@@ -169,6 +175,7 @@ module uk_min
         .fault_tx_labels_i    (fault_all_labels),
         .fault_tx_stagem_enable_i(fault_all_stagem_enable),
         .fault_tx_stage0_bypass_i(fault_all_stage0_bypass),
+        .fault_tx_purged_i    ('0),
         .fabric_tx_stagem_active_i(fabric_all_stagem_active),
         .fault_tx_gen_i       (fault_all_gen[port]),
         .tx_fault_event_o     (tx_fault_event[port]),

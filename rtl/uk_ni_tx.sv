@@ -23,6 +23,7 @@ module uk_ni_tx
     output logic [      AddrWidth-1:0] tx_tile_status_dest_o,
 
     output uk_flit_t                  tx_fabric_flit_o,
+    output logic                      tx_fabric_exchange_o,  // head bound for the exchange
     input  uk_link_rsp_t              fabric_tx_rsp_i,
     input  logic         [NumVcs-1:0] fabric_tx_hold_i,
     input  logic                      fabric_tx_resync_i,
@@ -43,6 +44,7 @@ module uk_ni_tx
     input uk_label_t [NumLabels-1:0] fault_tx_labels_i,
     input logic [NumBoxes-1:0] fault_tx_stagem_enable_i,
     input logic [NumBoxes-1:0] fault_tx_stage0_bypass_i,
+    input logic [LogPorts:0][NumPorts-1:0] fault_tx_purged_i,  // dead links without a label
     input logic [NumBoxes-1:0] fabric_tx_stagem_active_i,
     input logic [GenWidth-1:0] fault_tx_gen_i,
     output uk_link_event_t tx_fault_event_o,  // injection link watchdog
@@ -86,6 +88,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
+      .purged_i       (fault_tx_purged_i),
       .path_o         (ingress_path),
       .available_o    (ingress_forward_available),
       .wait_o         (ingress_forward_wait)
@@ -98,6 +101,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
+      .purged_i       (fault_tx_purged_i),
       .path_o         (ingress_reverse_path_unused),
       .available_o    (ingress_reverse_available),
       .wait_o         (ingress_reverse_wait)
@@ -110,6 +114,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
+      .purged_i       (fault_tx_purged_i),
       .path_o         (prep_path),
       .available_o    (prep_forward_available),
       .wait_o         (prep_forward_wait)
@@ -122,6 +127,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
+      .purged_i       (fault_tx_purged_i),
       .path_o         (prep_reverse_path_unused),
       .available_o    (prep_reverse_available),
       .wait_o         (prep_reverse_wait)
@@ -146,6 +152,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
+      .purged_i       (fault_tx_purged_i),
       .path_o         (ack_path),
       .available_o    (ack_path_available),
       .wait_o         (ack_path_wait)
@@ -322,6 +329,7 @@ module uk_ni_tx
       .stagem_enable_i        (fault_tx_stagem_enable_i),
       .stagem_active_i        (fabric_tx_stagem_active_i),
       .stage0_bypass_i        (fault_tx_stage0_bypass_i),
+      .purged_i               (fault_tx_purged_i),
       .head_dest_i            (beat.dest),
       .head_bcast_i           (mcast_bcast),
       .head_tree_o            (mcast_tree),
@@ -445,6 +453,7 @@ module uk_ni_tx
   logic ack_busy;
   logic ack_stale;
   logic watchdog_event;
+  logic link_idle;
 
   uk_ni_tx_link u_link (
       .clk_i             (clk_i),
@@ -467,6 +476,8 @@ module uk_ni_tx
       .ack_stale_o       (ack_stale),
       .watchdog_limit_i  (csr_tx_cfg_i.watchdog_limit),
       .watchdog_event_o  (watchdog_event),
+      .idle_o            (link_idle),
+      .exchange_o        (tx_fabric_exchange_o),
       .tx_fabric_flit_o  (tx_fabric_flit_o),
       .fabric_tx_rsp_i   (fabric_tx_rsp_i),
       .fabric_tx_hold_i  (fabric_tx_hold_i),
@@ -474,7 +485,9 @@ module uk_ni_tx
   );
 
   // PARTITION CONTROL
-  assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;
+  // Every injection credit must be home, or a flit sent under the old masks is still on its way
+  assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle &&
+                          mcast_idle && link_idle;
 
   // FAULT MANAGER
   // The injection link has no receiver check of its own, so only the watchdog reports. Every

@@ -27,6 +27,8 @@ module uk_ni_tx_link
 
     input  logic [TimerWidth-1:0] watchdog_limit_i,
     output logic                  watchdog_event_o,
+    output logic                  idle_o,      // credits home, no aborted tail due
+    output logic                  exchange_o,  // head or worm bound for the stage-m exchange
 
     output uk_flit_t                  tx_fabric_flit_o,
     input  uk_link_rsp_t              fabric_tx_rsp_i,
@@ -221,6 +223,47 @@ module uk_ni_tx_link
     end
   end
 
+  // EXCHANGE PATH
+  // High from the cycle after a head with the path bit is formed or queued until the cycle
+  // after its tail is on the link. A queued acknowledgment keeps the path it was given, so
+  // every queued one with the bit counts.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the path bit of the header is read here.
+  uk_header_t data_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       data_head_exchange;
+  logic       data_exchange_q;  // open data worm on the exchange path
+  logic       ack_exchange;
+  logic       exchange_q;
+
+  assign data_header = uk_header_t'(data_flit_i.data);
+  assign data_head_exchange = data_valid_i && data_flit_i.head && data_header.path;
+
+  always_comb begin
+    ack_exchange = 1'b0;
+    for (int entry = 0; entry < AckQueueDepth; entry++) begin
+      if ((AckCountWidth'(entry) < ack_queue_count_q) && ack_queue_q[entry].path) begin
+        ack_exchange = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_exchange_q <= 1'b0;
+      exchange_q <= 1'b0;
+    end else begin
+      if (data_grant_o && data_flit_i.head) begin
+        data_exchange_q <= data_header.path;
+      end else if (data_grant_o && data_flit_i.tail) begin
+        data_exchange_q <= 1'b0;
+      end
+      exchange_q <= data_exchange_q || data_head_exchange || ack_exchange;
+    end
+  end
+
+  assign exchange_o = exchange_q;
+
   // WATCHDOG EVENT
   // One pulse per expiry, registered like the box outputs report theirs
   logic watchdog_event_q;
@@ -284,5 +327,8 @@ module uk_ni_tx_link
       end
     end
   end
+
+  // A watchdog tail could still enter the fabric, so the link is idle only without one
+  assign idle_o = (credit_q == FullCredits) && (abort_pending_q == '0);
 
 endmodule

@@ -15,6 +15,7 @@ module uk_ni_tx_mcast
     input logic      [ NumBoxes-1:0] stagem_enable_i,
     input logic      [ NumBoxes-1:0] stagem_active_i,
     input logic      [ NumBoxes-1:0] stage0_bypass_i,
+    input logic      [   LogPorts:0][NumPorts-1:0] purged_i,
 
     // Candidate at the ingress queue head
     input  logic [AddrWidth-1:0] head_dest_i,
@@ -241,6 +242,7 @@ module uk_ni_tx_mcast
       .stagem_enable_i(stagem_enable_i),
       .stagem_active_i(stagem_active_i),
       .stage0_bypass_i(stage0_bypass_i),
+      .purged_i       (purged_i),
       .path_o         (scan_path),
       .available_o    (scan_available),
       .wait_o         (scan_wait)
@@ -253,6 +255,7 @@ module uk_ni_tx_mcast
       .stagem_enable_i(stagem_enable_i),
       .stagem_active_i(stagem_active_i),
       .stage0_bypass_i(stage0_bypass_i),
+      .purged_i       (purged_i),
       .path_o         (scan_reverse_path_unused),
       .available_o    (scan_reverse_available),
       .wait_o         (scan_reverse_wait)

@@ -43,6 +43,7 @@ class Fabric:
     stage0_bypass: int = 0
     free_mask: int = 0x3F
     gen: int = 0
+    purged: set = field(default_factory=set)  # (stage, link) dead without a label
 
     def path_links(self, source, dest, secondary):
         start = source ^ 1 if secondary else source
@@ -52,6 +53,8 @@ class Fabric:
     def path_ok(self, source, dest, secondary):
         links = self.path_links(source, dest, secondary)
         if (self.stage0_bypass >> (dest >> 1)) & 1 and links[1] != dest:
+            return False
+        if any((stage, link) in self.purged for stage, link in links.items()):
             return False
         return not any(label.covers(stage, link) for label in self.labels
                        for stage, link in links.items())

@@ -77,6 +77,11 @@ class NiTxBench:
         self.token_grant = 0
         self.token_log = []  # (cycle, request, release)
         self.check_data = True
+        self.credit_now = [0, 0]
+        self.credits_out = [0, 0]  # flits on or past the link not yet credited
+        self.check_idle_credits = False
+        self.idle_log = []
+        self.exchange_log = []
 
     # STIMULUS
     def offer(self, packet):
@@ -103,6 +108,7 @@ class NiTxBench:
         await FallingEdge(dut.clk_i)
         credit, empty, blocked = self.receiver.response(self.cycle)
         dut.fabric_tx_rsp_i.value = pack_rsp(credit, empty, blocked)
+        self.credit_now = credit
 
         # ingress beat
         packet = self.ingress[0] if self.ingress else None
@@ -165,6 +171,10 @@ class NiTxBench:
         dut.fault_tx_labels_i.value = labels
         dut.fault_tx_stagem_enable_i.value = fabric.stagem_enable
         dut.fault_tx_stage0_bypass_i.value = fabric.stage0_bypass
+        purged = 0
+        for stage, link in fabric.purged:
+            purged |= 1 << (64 * stage + link)
+        dut.fault_tx_purged_i.value = purged
         dut.fabric_tx_stagem_active_i.value = fabric.stagem_active
         dut.fault_tx_gen_i.value = fabric.gen
         dut.csr_tx_cfg_i.value = self.cfg
@@ -210,6 +220,16 @@ class NiTxBench:
                                self._value(dut.tx_part_token_release_o)))
         flit = Flit.unpack(self._value(dut.tx_fabric_flit_o))
         self.receiver.receive(self.cycle, flit)
+        idle = self._value(dut.tx_part_idle_o)
+        self.idle_log.append(idle)
+        self.exchange_log.append(self._value(dut.tx_fabric_exchange_o))
+        if flit.valid:
+            self.credits_out[flit.vc] += 1
+        if self.check_idle_credits and idle and self.credits_out != [0, 0]:
+            self.errors.append(f"cycle {self.cycle}: tx_part_idle_o high with "
+                               f"{self.credits_out} credits out")
+        for vc in range(2):
+            self.credits_out[vc] -= self.credit_now[vc]
         if not flit.valid:
             return
         if self.fabric_resync:
@@ -1246,3 +1266,253 @@ async def multicast_member_off_tree(dut):
         errors.append("tx_part_idle_o low after every member answered")
     errors += bench.errors + bench.receiver.errors
     report(dut, errors, "multicast_member_off_tree")
+
+
+@cocotb.test()
+async def idle_waits_for_link(dut):
+    """The partition idle needs every injection credit home and no aborted tail due."""
+    bench = await start(dut, clean_fabric())
+    rng = random.Random(73)
+    errors = []
+    bench.check_idle_credits = True
+    bench.receiver.stall = lambda cycle, vc: True
+    bench.offer(Packet(5, words(rng, 2)))
+    bench.request_ack(12, 0, 0, 9, bench.fabric.gen)
+    for _ in range(20):
+        await bench.step()
+    bench.receive_ack(5, 0)
+    for _ in range(40):
+        await bench.step()
+    if bench.credits_out == [0, 0]:
+        errors.append("test setup: no credit held by the stalled receiver")
+    bench.receiver.stall = lambda cycle, vc: False
+    for _ in range(20):
+        await bench.step()
+    if not bench.idle_log[-1]:
+        errors.append("tx_part_idle_o low after every credit came home")
+
+    # Lost credits: the watchdog reloads the counter and sends an aborted tail.
+    bench.check_idle_credits = False
+    bench.cfg = pack_cfg(watchdog_limit=40)
+    bench.receiver.swallow = True
+    mark = len(bench.data_log)
+    bench.offer(Packet(6, words(rng, 2)))
+    for _ in range(20):
+        await bench.step()
+    bench.receive_ack(6, 0)
+    bench.expected_data.append("abort")
+    for _ in range(120):
+        await bench.step()
+        if any(f.poison for _, f in bench.data_log[mark:]):
+            break
+    bench.receiver.swallow = False
+    aborts = [c for c, f in bench.data_log[mark:] if f.tail and f.poison and not f.head]
+    if not aborts:
+        errors.append("no aborted tail after the watchdog expiry")
+    for cycle in aborts:
+        if bench.idle_log[cycle - 1]:
+            errors.append(f"tx_part_idle_o high in cycle {cycle - 1}, before the aborted tail")
+    bench.cfg = pack_cfg()
+    await bench.drain()
+    errors += bench.final_errors()
+    report(dut, errors, "idle_waits_for_link")
+
+
+def exchange_fabric():
+    """Stage-m boxes in, and a stage-3 label on the primary path from this port to 44."""
+    fabric = clean_fabric()
+    fabric.stagem_enable = fabric.stagem_active = 0xFFFFFFFF
+    fabric.labels = [Label(1, 0, 3, ((44 >> 3) << 3) | (PORT & 7))]
+    return fabric
+
+
+@cocotb.test()
+async def exchange_flag(dut):
+    """tx_fabric_exchange_o covers every worm on the exchange path, head to tail, and no other."""
+    fabric = exchange_fabric()
+    bench = await start(dut, fabric)
+    rng = random.Random(79)
+    errors = []
+    if fabric.select(PORT, 44) != 1 or fabric.select(PORT, 5) != 0:
+        errors.append("test setup: paths")
+    for dest, beats in ((44, 6), (5, 16), (44, 3)):
+        bench.offer(Packet(dest, words(rng, beats)))
+    for _ in range(80):
+        await bench.step()
+    worms = []
+    for cycle, flit in bench.data_log:
+        if flit.head:
+            worms.append([Header.unpack(flit.data).path, cycle, None])
+        if flit.tail and worms:
+            worms[-1][2] = cycle
+    if [w[0] for w in worms] != [1, 0, 1] or any(w[2] is None for w in worms):
+        errors.append(f"test setup: worms {worms}")
+    else:
+        for path, head, tail in worms:
+            seen = bench.exchange_log[head:tail + 1]
+            if path and not all(seen):
+                errors.append(f"exchange low during the exchange worm in cycles {head}..{tail}")
+            if not path and any(seen):
+                errors.append(f"exchange high during the straight worm in cycles {head}..{tail}")
+        gap = bench.exchange_log[worms[0][2] + 1:worms[1][1]]
+        if any(gap):
+            errors.append("exchange high after the tail of the exchange worm")
+
+    # Acknowledgments, one each way
+    mark = len(bench.ack_log)
+    bench.request_ack(44, 0, 0, 3, fabric.gen)
+    bench.request_ack(5, 0, 0, 4, fabric.gen)
+    for _ in range(20):
+        await bench.step()
+    for cycle, flit in bench.ack_log[mark:]:
+        header = Header.unpack(flit.data)
+        if header.path and not bench.exchange_log[cycle]:
+            errors.append(f"exchange low with an exchange acknowledgment on the link in "
+                          f"cycle {cycle}")
+    bench.receive_ack(44, 1)
+    bench.receive_ack(5, 0)
+    await bench.drain()
+    if bench.exchange_log[-1]:
+        errors.append("exchange high with nothing queued")
+    errors += bench.final_errors()
+    report(dut, errors, "exchange_flag")
+
+
+@cocotb.test()
+async def purged_link_primary(dut):
+    """A purged link on the primary path moves the pair and its outstanding packets to the
+    secondary path, like a label."""
+    fabric = clean_fabric()
+    fabric.stagem_enable = fabric.stagem_active = 0xFFFFFFFF
+    bench = await start(dut, fabric)
+    rng = random.Random(83)
+    errors = []
+    bench.offer(Packet(44, words(rng, 3)))
+    bench.offer(Packet(44, words(rng, 5)))
+    for _ in range(40):
+        await bench.step()
+    fabric.purged = {(3, ((44 >> 3) << 3) | (PORT & 7))}
+    if fabric.select(PORT, 44) != 1 or fabric.select(PORT, 5) != 0:
+        errors.append("test setup: paths")
+    new_gen = (fabric.gen + 1) % 4
+    for worm in bench.model.resend(44, path=1, gen=new_gen):
+        bench.expected_data.extend(worm)
+    fabric.gen = new_gen
+    for _ in range(60):
+        await bench.step()
+    bench.receive_ack(44, 1)
+    for _ in range(10):
+        await bench.step()
+    # Stage-m output link PORT carries every primary path from this port.
+    fabric.purged.add((6, PORT))
+    fabric.gen = (fabric.gen + 1) % 4
+    if fabric.select(PORT, 5) != 1 or fabric.select(PORT, 20) != 1:
+        errors.append("test setup: paths after the second purge")
+    bench.offer(Packet(44, words(rng, 2)))
+    bench.offer(Packet(5, words(rng, 2)))
+    bench.request_ack(20, 0, 0, 6, fabric.gen)
+    for _ in range(60):
+        await bench.step()
+    heads = [Header.unpack(f.data) for _, f in bench.data_log if f.head]
+    if [(h.dest, h.path) for h in heads[-2:]] != [(44, 1), (5, 1)]:
+        errors.append(f"last heads {[(h.dest, h.path) for h in heads[-2:]]}, "
+                      f"expected 44 and 5 on the secondary path")
+    if not bench.ack_log or not Header.unpack(bench.ack_log[-1][1].data).path:
+        errors.append("acknowledgment to 20 not sent on the secondary path")
+    bench.receive_ack(44, 2)
+    bench.receive_ack(5, 0)
+    await bench.drain()
+    errors += bench.final_errors()
+    report(dut, errors, "purged_link_primary")
+
+
+@cocotb.test()
+async def purged_link_both_paths(dut):
+    """With both paths purged the pair is refused, its outstanding packets are dropped and
+    reported, and it resumes with resync once a purge is released."""
+    fabric = clean_fabric()
+    fabric.stagem_enable = fabric.stagem_active = 0xFFFFFFFF
+    bench = await start(dut, fabric)
+    rng = random.Random(89)
+    errors = []
+    bench.offer(Packet(44, words(rng, 3)))
+    bench.offer(Packet(44, words(rng, 4)))
+    for _ in range(40):
+        await bench.step()
+    primary = ((44 >> 2) << 2) | (PORT & 3)
+    secondary = ((44 >> 4) << 4) | (PORT & 15) ^ 1
+    fabric.purged = {(2, primary), (4, secondary)}
+    fabric.gen = (fabric.gen + 1) % 4
+    if fabric.classify(PORT, 44)[0] != CODE_UNREACHABLE or fabric.select(PORT, 42) != 0:
+        errors.append("test setup: pair is not unreachable in the model")
+    for _ in range(bench.model.drop(44)):
+        bench.expected_status.append((5, 44))
+    for _ in range(40):
+        await bench.step()
+    bench.offer(Packet(44, words(rng, 2)))
+    bench.offer(Packet(42, words(rng, 2)))
+    for _ in range(40):
+        await bench.step()
+    bench.receive_ack(42, 0)
+    for _ in range(10):
+        await bench.step()
+    # Both paths of the acknowledgment direction from 9 to this port
+    fabric.purged |= {(1, (PORT & ~1) | (9 & 1)), (5, ((PORT >> 5) << 5) | (9 & 31) ^ 1)}
+    fabric.gen = (fabric.gen + 1) % 4
+    for _ in range(60):
+        await bench.step()
+    bench.offer(Packet(9, words(rng, 2)))
+    if fabric.select(PORT, 9) != 0 or fabric.classify(PORT, 9)[0] != CODE_UNREACHABLE:
+        errors.append("test setup: reverse direction")
+    for _ in range(40):
+        await bench.step()
+    fabric.purged = {(4, secondary)}
+    fabric.gen = (fabric.gen + 1) % 4
+    for _ in range(5):
+        await bench.step()
+    bench.offer(Packet(44, words(rng, 2)))
+    for _ in range(40):
+        await bench.step()
+    bench.receive_ack(44, 2)
+    await bench.drain()
+    codes = [(code, dest) for _, code, dest in bench.statuses]
+    if codes.count((5, 44)) != 2 or (2, 44) not in codes or (2, 9) not in codes:
+        errors.append(f"status reports {codes}")
+    errors += bench.final_errors()
+    report(dut, errors, "purged_link_both_paths")
+
+
+@cocotb.test()
+async def purged_link_multicast_branch(dut):
+    """A member behind a purged link gets a copy on its secondary path, the others the tree."""
+    fabric = multicast_fabric()
+    fabric.stagem_enable = fabric.stagem_active = 1 << (PORT >> 1)
+    fabric.purged = {(1, (44 & ~1) | (PORT & 1))}
+    bench = await start(dut, fabric)
+    rng = random.Random(97)
+    errors = []
+    if fabric.select(PORT, 44) != 1 or any(fabric.select(PORT, m) != 0 for m in (40, 42, 46)):
+        errors.append("test setup: paths")
+    bench.check_data = False
+    bench.token_grant = 1
+    payload = words(rng, 5)
+    bench.ingress.append(Packet(40, payload, tuser=0b010110))
+    for _ in range(80):
+        await bench.step()
+    worms = split_worms(bench.data_log)
+    trees = [w for w in worms if Header.unpack(w[0].data).bcast != 0]
+    copies = [w for w in worms if Header.unpack(w[0].data).bcast == 0]
+    if len(trees) != 1:
+        errors.append(f"{len(trees)} tree worms, expected 1")
+        number = 0
+    else:
+        number = Header.unpack(trees[0][0].data).seq
+    if len(copies) != 1:
+        errors.append(f"{len(copies)} unicast copies, expected one to 44")
+    errors += check_copy(copies[0] if copies else None, payload, 44, 1, number, fabric.gen)
+    await answer(bench, MEMBERS, number)
+    await bench.drain()
+    if not bench._value(dut.tx_part_idle_o):
+        errors.append("tx_part_idle_o low after every member answered")
+    errors += bench.errors + bench.receiver.errors
+    report(dut, errors, "purged_link_multicast_branch")

@@ -197,6 +197,7 @@ class Bench:
         dut.fault_tx_labels_i.value = 0
         dut.fault_tx_stagem_enable_i.value = 0
         dut.fault_tx_stage0_bypass_i.value = 0
+        dut.fault_tx_purged_i.value = 0
         dut.fabric_tx_stagem_active_i.value = 0
         dut.fault_tx_gen_i.value = 0
         self.set_cfg()
