@@ -16,6 +16,7 @@ module uk_ni_tx_chk
     input logic [StatusCodeWidth-1:0] tx_tile_status_code_o,
 
     input uk_flit_t              tx_fabric_flit_o,
+    input logic                  tx_fabric_exchange_o,
     input logic     [NumVcs-1:0] fabric_tx_credit_i,
     input logic                  fabric_tx_resync_i,
 
@@ -30,6 +31,7 @@ module uk_ni_tx_chk
     input logic                                            mcast_launch_tree,
     input logic           [   NumVcs-1:0][CreditWidth-1:0] credit_q,
     input logic           [   NumVcs-1:0]                  watchdog_reload,
+    input logic           [   NumVcs-1:0]                  abort_pending_q,
     input logic                                            data_in_worm,
     input uk_slot_state_e [ NumSlots-1:0]                  slot_state_q,
     input logic                                            slot_allocate,
@@ -265,7 +267,7 @@ module uk_ni_tx_chk
 
   // STAGE-M BOX WAITS
   // A unicast that waits for a stage-m box leaves only on a path chosen with the box in, and
-  // only a label refuses or drops a pair.
+  // only a label or a purged link refuses or drops a pair.
   a_waiting_launch :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
                    launch_valid && beat_waiting && !beat_multicast |-> head_pick && prep_available_q);
@@ -369,6 +371,42 @@ module uk_ni_tx_chk
   a_idle_means_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) tx_part_idle_o |-> !data_in_worm);
 
+  // Idle only with every injection credit home and no aborted tail due, and nothing follows
+  a_idle_link_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_part_idle_o |-> (owed_q == '0) && !tx_fabric_flit_o.valid &&
+                   (abort_pending_q == '0));
+
+  a_idle_then_silent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_part_idle_o |=> !tx_fabric_flit_o.valid && !tx_fabric_exchange_o);
+
+  // EXCHANGE PATH
+  // Every flit of a worm with the path bit leaves while the flag is high, tail included.
+  logic exchange_worm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exchange_worm_q <= 1'b0;
+    end else if (tx_fabric_flit_o.valid && (tx_fabric_flit_o.vc == 1'(VcData))) begin
+      if (tx_fabric_flit_o.head) begin
+        exchange_worm_q <= link_header.path && !tx_fabric_flit_o.tail;
+      end else if (tx_fabric_flit_o.tail) begin
+        exchange_worm_q <= 1'b0;
+      end
+    end
+  end
+
+  a_exchange_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_fabric_flit_o.valid && tx_fabric_flit_o.head && link_header.path |->
+                   tx_fabric_exchange_o);
+
+  a_exchange_worm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_fabric_flit_o.valid && (tx_fabric_flit_o.vc == 1'(VcData)) &&
+                   !tx_fabric_flit_o.head && exchange_worm_q |-> tx_fabric_exchange_o);
+
 endmodule
 
 // A hierarchical simulation build compiles this unit as a block of its own. The parent's
@@ -385,6 +423,7 @@ bind uk_ni_tx uk_ni_tx_chk u_chk (
     .tx_tile_status_valid_o (tx_tile_status_valid_o),
     .tx_tile_status_code_o  (tx_tile_status_code_o),
     .tx_fabric_flit_o       (tx_fabric_flit_o),
+    .tx_fabric_exchange_o   (tx_fabric_exchange_o),
     .fabric_tx_credit_i     (fabric_tx_rsp_i.credit),
     .fabric_tx_resync_i     (fabric_tx_resync_i),
     .rx_tx_ack_req_valid_i  (rx_tx_ack_req_valid_i),
@@ -397,6 +436,7 @@ bind uk_ni_tx uk_ni_tx_chk u_chk (
     .mcast_launch_tree      (mcast_launch_tree),
     .credit_q               (u_link.credit_q),
     .watchdog_reload        (u_link.watchdog_reload),
+    .abort_pending_q        (u_link.abort_pending_q),
     .data_in_worm           (data_in_worm),
     .slot_state_q           (u_slots.state_q),
     .slot_allocate          (slot_allocate),
