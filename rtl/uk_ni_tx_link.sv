@@ -27,8 +27,8 @@ module uk_ni_tx_link
 
     input  logic [TimerWidth-1:0] watchdog_limit_i,
     output logic                  watchdog_event_o,
-    output logic                  idle_o,      // credits home, no aborted tail due
-    output logic                  exchange_o,  // head or worm bound for the stage-m exchange
+    output logic                  idle_o,            // credits home, no aborted tail due
+    output logic                  exchange_o,        // head or worm bound for the stage-m exchange
 
     output uk_flit_t                  tx_fabric_flit_o,
     input  uk_link_rsp_t              fabric_tx_rsp_i,

@@ -10,11 +10,11 @@ module uk_ni_tx_mcast
     input logic rst_ni,
     input logic [AddrWidth-1:0] port_index_i,  // own port number, tied to a constant
 
-    input logic      [ GenWidth-1:0] gen_i,
-    input uk_label_t [NumLabels-1:0] labels_i,
-    input logic      [ NumBoxes-1:0] stagem_enable_i,
-    input logic      [ NumBoxes-1:0] stagem_active_i,
-    input logic      [ NumBoxes-1:0] stage0_bypass_i,
+    input logic      [ GenWidth-1:0]               gen_i,
+    input uk_label_t [NumLabels-1:0]               labels_i,
+    input logic      [ NumBoxes-1:0]               stagem_enable_i,
+    input logic      [ NumBoxes-1:0]               stagem_active_i,
+    input logic      [ NumBoxes-1:0]               stage0_bypass_i,
     input logic      [   LogPorts:0][NumPorts-1:0] purged_i,
 
     // Candidate at the ingress queue head

@@ -7,20 +7,20 @@ module uk_ni_tx_path
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     // Address bits above the port count are unused in reduced builds.
-    input  logic      [AddrWidth-1:0] source_i,
-    input  logic      [AddrWidth-1:0] dest_i,
-    input  uk_label_t [NumLabels-1:0] labels_i,
+    input logic [AddrWidth-1:0] source_i,
+    input logic [AddrWidth-1:0] dest_i,
+    input uk_label_t [NumLabels-1:0] labels_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [ NumBoxes-1:0] stagem_enable_i,
-    input  logic      [ NumBoxes-1:0] stagem_active_i,
-    input  logic      [ NumBoxes-1:0] stage0_bypass_i,
+    input logic [NumBoxes-1:0] stagem_enable_i,
+    input logic [NumBoxes-1:0] stagem_active_i,
+    input logic [NumBoxes-1:0] stage0_bypass_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Level 0 is never purged, a dead stage-0 output bypasses its box.
-    input  logic      [   LogPorts:0][NumPorts-1:0] purged_i,
+    input logic [LogPorts:0][NumPorts-1:0] purged_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      path_o,           // 1 takes the secondary path
-    output logic                      available_o,
-    output logic                      wait_o            // secondary path waits for its box
+    output logic path_o,  // 1 takes the secondary path
+    output logic available_o,
+    output logic wait_o  // secondary path waits for its box
 );
 
   localparam int unsigned BoxWidth = LogPorts - 1;
