@@ -19,7 +19,8 @@ Structure
    * - ``uk_ni_tx_ingress``
      - AXI4-Stream handshake, slot reservation, 17th-beat cut-off, three-entry beat queue
    * - ``uk_ni_tx_path``
-     - primary or secondary path for one pair against labels, enables and bypasses
+     - primary or secondary path for one pair against labels, purged links, enables and
+       bypasses
    * - ``uk_ni_tx_send``
      - data VC sender: new worms from the queue, resends and multicast copies from the
        buffer, CRC-32, SECDED write and correction
@@ -114,6 +115,25 @@ partition (code 1) or when the labels cut the data path or the acknowledgment pa
 pair (code 2). A pair that only waits for a stage-m box is not refused. The sender pops the
 whole packet without sending a flit and reports it once.
 
+Purged links
+------------
+
+A link that the fault manager has marked dead without a label (purged, because no label
+slot was free) arrives on ``fault_tx_purged_i[i][j]`` for stage-i output link j, i = 1 to
+m, in the same cycle as the labels. Level 0 is never purged and is ignored, because a dead
+stage-0 output bypasses its box instead. Every path choice treats a purged link exactly
+like a link label: the new packet at the ingress, the recheck at the queue head, resends,
+multicast copies, the member scan and acknowledgments. The stage-i link of the primary
+path is ``d[m-1..i] s[i-1..0]`` and the secondary path flips bit 0, as for labels. Each
+path choice does one select of ``fault_tx_purged_i[i]`` by that link per level and path,
+beside the label match and with no added register.
+
+So a pair whose primary path crosses a purged link takes the secondary path when that is
+clean, and is refused with code 2 when neither path is. Outstanding packets of a pair that
+becomes unreachable are dropped with code 5 at their next resend, which the generation bump
+that comes with every purge or release starts at once. A multicast member behind a purged
+link gets a unicast copy on its secondary path, or is given up with code 5.
+
 Link arbitration
 ----------------
 
@@ -154,6 +174,26 @@ a misroute. An entry whose path waits for the own stage-m box is handled as desc
 above.
 The older entry goes first unless it is held, so the order of acknowledgments is free only
 in that case.
+
+Exchange path flag
+------------------
+
+``tx_fabric_exchange_o`` tells the fabric that a head is committed to the stage-m exchange
+of the own box, so that a box whose enable fell does not leave the path under it. It is a
+register output and is high in cycle t+1 when in cycle t:
+
+* the sender presents a data head with the path bit set (granted or not);
+* a data worm whose head had the path bit is open, up to and including the cycle its tail
+  is granted;
+* the acknowledgment queue holds an entry with the path bit, held or not.
+
+So the flag is high in every cycle in which a flit of such a worm, or such an
+acknowledgment, is on the injection link, and it falls in the cycle after the tail has
+left. A head formed in the cycle before the new enables arrive raises the flag in the
+first cycle they are seen. A head formed later uses the new enables and cannot take the
+exchange of a box whose enable fell, because the generation bump that comes with the
+enable change makes the sender choose the path again. A queued acknowledgment keeps the
+path it was given, which is why every such entry counts.
 
 Fault manager outputs
 ---------------------
@@ -271,9 +311,14 @@ Partition hold
 was taken is taken to its end, and no first beat is taken while the hold is high. Packets
 already in the beat queue, resends, copies, acknowledgments and status reports go on.
 ``tx_part_idle_o`` is high only when every slot is free, the acknowledgment queue is empty,
-no beat is queued or partly taken, the sender is between worms and the multicast logic has
-no active multicast, no member report and no token request. A packet that the tile offers
-but the hold keeps out does not count.
+no beat is queued or partly taken, the sender is between worms, the multicast logic has
+no active multicast, no member report and no token request, every credit of both VCs of
+the injection link is home and no watchdog aborted tail is due. Without the last two
+terms a tail queued by the watchdog, or a flit still in the stage-m input, could enter the
+fabric after a partition switch under the new masks. A link that has lost credits is idle
+again only after the watchdog has reloaded its counter and the credit of the aborted tail
+is back. No flit leaves in the cycle after an idle cycle. A packet that the tile offers but
+the hold keeps out does not count.
 
 Status reports
 ==============
@@ -293,7 +338,9 @@ stage-m box waits (no launch, refusal or drop of a waiting pair, no tree while a
 box switches in, held acknowledgments sent only through the box in the path, dropped only
 when old), every data head with the current generation, previous-generation
 acknowledgments counted, the watchdog event, no new packet under the partition hold, and
-no tree and a unicast-space copy for a given-up member.
+no tree and a unicast-space copy for a given-up member, a partition idle only with every
+credit home, no aborted tail due and no flit in the next cycle, and the exchange flag high
+for every flit of an exchange worm and every exchange acknowledgment on the link.
 
 The unit smoke test (``dv/unit/ni_tx_smoke``, run by ``run_smoke.py`` in that folder)
 builds the 64-port configuration with assertions on and random initial register values,
@@ -315,6 +362,16 @@ destinations with credit stalls, 20% of acknowledgments lost and two generation 
 and checks exactly-once, in-order delivery through a receiver that applies the go-back-N
 rules of the interface specification.
 
+The unit testbench (``dv/unit/ni_tx``, run by ``dv/unit/run_units.py ni_tx``) checks the
+same unit against ``ni_tx_model.py``. Among its cases, ``idle_waits_for_link`` holds the
+injection credits in a stalled receiver and then loses them until the watchdog sends an
+aborted tail, and checks that the partition idle stays low until the link is quiet.
+``exchange_flag`` checks the exchange flag over exchange and straight worms and
+acknowledgments. ``purged_link_primary``, ``purged_link_both_paths`` and
+``purged_link_multicast_branch`` cover a purged link on the primary path (also of an
+acknowledgment), on both paths of either direction (refusal, drop with code 5 and resync
+after the release) and in front of a multicast member.
+
 Open points
 ===========
 
@@ -326,3 +383,9 @@ Open points
 * A waiting unicast blocks the tile's later packets to other destinations until the box
   is in the path.
 * There is no random-traffic test against the reference model yet, and no proof.
+* The exchange flag relies on the enable fall and its generation bump reaching the port in
+  the same cycle, so that a head formed under the old enables is withdrawn. This was
+  reasoned from the sender, and the unit test does not change enables under traffic.
+* The purged-link selects have not been through synthesis yet. The unit is synthesized
+  with ``port_index_i`` as an input, so each of the seven path choices carries twelve
+  64:1 selects (one per level and path) beside its label match.
