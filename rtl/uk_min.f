@@ -11,6 +11,7 @@ rtl/uk_fabric_switch.sv
 rtl/uk_fabric_status.sv
 rtl/uk_fabric.sv
 rtl/uk_ni_tx_path.sv
+rtl/uk_ni_tx_purge.sv
 rtl/uk_ni_tx_ingress.sv
 rtl/uk_ni_tx_slots.sv
 rtl/uk_ni_tx_send.sv

@@ -55,6 +55,17 @@ module uk_ni_tx
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // PURGED LINKS
+  uk_tx_purged_t [NumPorts-1:0] purged_forward;
+  uk_tx_purged_t [NumPorts-1:0] purged_reverse;
+
+  uk_ni_tx_purge u_purge (
+      .port_index_i(port_index_i),
+      .purged_i    (fault_tx_purged_i),
+      .forward_o   (purged_forward),
+      .reverse_o   (purged_reverse)
+  );
+
   // PATH SELECTION
   // A new packet's path is chosen from tile_tx_tdest_i as its first beat arrives. The next
   // resend or copy has its own pair, and acknowledgments theirs.
@@ -88,7 +99,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
-      .purged_i       (fault_tx_purged_i),
+      .purged_i       (purged_forward[tile_tx_tdest_i[LogPorts-1:0]]),
       .path_o         (ingress_path),
       .available_o    (ingress_forward_available),
       .wait_o         (ingress_forward_wait)
@@ -101,7 +112,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
-      .purged_i       (fault_tx_purged_i),
+      .purged_i       (purged_reverse[tile_tx_tdest_i[LogPorts-1:0]]),
       .path_o         (ingress_reverse_path_unused),
       .available_o    (ingress_reverse_available),
       .wait_o         (ingress_reverse_wait)
@@ -114,7 +125,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
-      .purged_i       (fault_tx_purged_i),
+      .purged_i       (purged_forward[prep_dest[LogPorts-1:0]]),
       .path_o         (prep_path),
       .available_o    (prep_forward_available),
       .wait_o         (prep_forward_wait)
@@ -127,7 +138,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
-      .purged_i       (fault_tx_purged_i),
+      .purged_i       (purged_reverse[prep_dest[LogPorts-1:0]]),
       .path_o         (prep_reverse_path_unused),
       .available_o    (prep_reverse_available),
       .wait_o         (prep_reverse_wait)
@@ -152,7 +163,7 @@ module uk_ni_tx
       .stagem_enable_i(fault_tx_stagem_enable_i),
       .stagem_active_i(fabric_tx_stagem_active_i),
       .stage0_bypass_i(fault_tx_stage0_bypass_i),
-      .purged_i       (fault_tx_purged_i),
+      .purged_i       (purged_forward[ack_path_dest[LogPorts-1:0]]),
       .path_o         (ack_path),
       .available_o    (ack_path_available),
       .wait_o         (ack_path_wait)
@@ -329,7 +340,8 @@ module uk_ni_tx
       .stagem_enable_i        (fault_tx_stagem_enable_i),
       .stagem_active_i        (fabric_tx_stagem_active_i),
       .stage0_bypass_i        (fault_tx_stage0_bypass_i),
-      .purged_i               (fault_tx_purged_i),
+      .purged_forward_i       (purged_forward),
+      .purged_reverse_i       (purged_reverse),
       .head_dest_i            (beat.dest),
       .head_bcast_i           (mcast_bcast),
       .head_tree_o            (mcast_tree),

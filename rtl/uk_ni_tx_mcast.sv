@@ -10,12 +10,13 @@ module uk_ni_tx_mcast
     input logic rst_ni,
     input logic [AddrWidth-1:0] port_index_i,  // own port number, tied to a constant
 
-    input logic      [ GenWidth-1:0]               gen_i,
-    input uk_label_t [NumLabels-1:0]               labels_i,
-    input logic      [ NumBoxes-1:0]               stagem_enable_i,
-    input logic      [ NumBoxes-1:0]               stagem_active_i,
-    input logic      [ NumBoxes-1:0]               stage0_bypass_i,
-    input logic      [   LogPorts:0][NumPorts-1:0] purged_i,
+    input logic          [ GenWidth-1:0] gen_i,
+    input uk_label_t     [NumLabels-1:0] labels_i,
+    input logic          [ NumBoxes-1:0] stagem_enable_i,
+    input logic          [ NumBoxes-1:0] stagem_active_i,
+    input logic          [ NumBoxes-1:0] stage0_bypass_i,
+    input uk_tx_purged_t [ NumPorts-1:0] purged_forward_i,
+    input uk_tx_purged_t [ NumPorts-1:0] purged_reverse_i,
 
     // Candidate at the ingress queue head
     input  logic [AddrWidth-1:0] head_dest_i,
@@ -242,7 +243,7 @@ module uk_ni_tx_mcast
       .stagem_enable_i(stagem_enable_i),
       .stagem_active_i(stagem_active_i),
       .stage0_bypass_i(stage0_bypass_i),
-      .purged_i       (purged_i),
+      .purged_i       (purged_forward_i[scan_member]),
       .path_o         (scan_path),
       .available_o    (scan_available),
       .wait_o         (scan_wait)
@@ -255,7 +256,7 @@ module uk_ni_tx_mcast
       .stagem_enable_i(stagem_enable_i),
       .stagem_active_i(stagem_active_i),
       .stage0_bypass_i(stage0_bypass_i),
-      .purged_i       (purged_i),
+      .purged_i       (purged_reverse_i[scan_member]),
       .path_o         (scan_reverse_path_unused),
       .available_o    (scan_reverse_available),
       .wait_o         (scan_reverse_wait)

@@ -14,10 +14,7 @@ module uk_ni_tx_path
     input logic [NumBoxes-1:0] stagem_enable_i,
     input logic [NumBoxes-1:0] stagem_active_i,
     input logic [NumBoxes-1:0] stage0_bypass_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Level 0 is never purged, a dead stage-0 output bypasses its box.
-    input logic [LogPorts:0][NumPorts-1:0] purged_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input uk_ni_tx_pkg::uk_tx_purged_t purged_i,  // paths across a purged link
     output logic path_o,  // 1 takes the secondary path
     output logic available_o,
     output logic wait_o  // secondary path waits for its box
@@ -31,8 +28,6 @@ module uk_ni_tx_path
   logic [BoxWidth-1:0] dest_box;
   logic [NumLabels-1:0] primary_hit;
   logic [NumLabels-1:0] secondary_hit;
-  logic primary_purged;
-  logic secondary_purged;
   logic primary_usable;
   logic secondary_usable;
   logic secondary_exists;
@@ -78,33 +73,15 @@ module uk_ni_tx_path
     end
   end
 
-  // PURGED LINKS
-  // A link purged without a label counts as labelled. One select per level and path.
-  always_comb begin
-    primary_purged   = 1'b0;
-    secondary_purged = 1'b0;
-    for (int level = 1; level <= LogPorts; level++) begin
-      logic [LogPorts-1:0] low_mask;
-      logic [LogPorts-1:0] primary_link;
-
-      for (int bit_index = 0; bit_index < LogPorts; bit_index++) begin
-        low_mask[bit_index] = (bit_index < level);
-      end
-      primary_link = (dest & ~low_mask) | (source & low_mask);
-      primary_purged = primary_purged || purged_i[level][primary_link];
-      secondary_purged = secondary_purged || purged_i[level][primary_link^LogPorts'(1)];
-    end
-  end
-
   // CHOICE
-  assign primary_good = primary_usable && (primary_hit == '0) && !primary_purged;
+  assign primary_good = primary_usable && (primary_hit == '0) && !purged_i.primary;
   assign secondary_good = secondary_exists && secondary_usable && (secondary_hit == '0) &&
-                          !secondary_purged;
+                          !purged_i.secondary;
   assign path_o = !primary_good;
   assign available_o = primary_good || secondary_good;
 
   // An enabled box that the fabric has not switched in yet will be in the path
   assign wait_o = !primary_good && secondary_pending && secondary_usable &&
-                  (secondary_hit == '0) && !secondary_purged;
+                  (secondary_hit == '0) && !purged_i.secondary;
 
 endmodule

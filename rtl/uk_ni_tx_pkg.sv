@@ -32,6 +32,12 @@ package uk_ni_tx_pkg;
     logic [uk_pkg::SlotWidth-1:0] slot;
   } uk_tx_beat_t;
 
+  // Path of a pair crosses a link purged without a label
+  typedef struct packed {
+    logic secondary;
+    logic primary;
+  } uk_tx_purged_t;
+
   // Lowest set bit of up to 128 as a tree of 2:1 choices, seven levels deep
   localparam int unsigned FirstOneWidth = 128;
   localparam int unsigned FirstOneIndexWidth = $clog2(FirstOneWidth);

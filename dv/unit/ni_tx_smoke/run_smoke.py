@@ -15,6 +15,7 @@ SOURCES = [
     "rtl/uk_ram_2p.sv",
     "rtl/uk_ni_tx_ingress.sv",
     "rtl/uk_ni_tx_path.sv",
+    "rtl/uk_ni_tx_purge.sv",
     "rtl/uk_ni_tx_slots.sv",
     "rtl/uk_ni_tx_send.sv",
     "rtl/uk_ni_tx_link.sv",
