@@ -21,6 +21,8 @@ Structure
    * - ``uk_ni_tx_path``
      - primary or secondary path for one pair against labels, purged links, enables and
        bypasses
+   * - ``uk_ni_tx_purge``
+     - purged links folded into two path flags per port, for each direction
    * - ``uk_ni_tx_send``
      - data VC sender: new worms from the queue, resends and multicast copies from the
        buffer, CRC-32, SECDED write and correction
@@ -124,9 +126,14 @@ m, in the same cycle as the labels. Level 0 is never purged and is ignored, beca
 stage-0 output bypasses its box instead. Every path choice treats a purged link exactly
 like a link label: the new packet at the ingress, the recheck at the queue head, resends,
 multicast copies, the member scan and acknowledgments. The stage-i link of the primary
-path is ``d[m-1..i] s[i-1..0]`` and the secondary path flips bit 0, as for labels. Each
-path choice does one select of ``fault_tx_purged_i[i]`` by that link per level and path,
-beside the label match and with no added register.
+path is ``d[m-1..i] s[i-1..0]`` and the secondary path flips bit 0, as for labels.
+
+``uk_ni_tx_purge`` folds the purged links once per port into two flags for every other
+port p, whether the primary and whether the secondary path crosses a purged link, both
+for the direction from this port to p and for the direction from p to this port. Each of
+the seven path choices then takes its two flags with one 64:1 select by the other port,
+beside the label match. There is no register in between, so purged links and labels
+always act in the same cycle.
 
 So a pair whose primary path crosses a purged link takes the secondary path when that is
 clean, and is refused with code 2 when neither path is. Outstanding packets of a pair that
@@ -386,6 +393,6 @@ Open points
 * The exchange flag relies on the enable fall and its generation bump reaching the port in
   the same cycle, so that a head formed under the old enables is withdrawn. This was
   reasoned from the sender, and the unit test does not change enables under traffic.
-* The purged-link selects have not been through synthesis yet. The unit is synthesized
-  with ``port_index_i`` as an input, so each of the seven path choices carries twelve
-  64:1 selects (one per level and path) beside its label match.
+* The purged-link logic has not been through ``make synth`` yet. The unit is synthesized
+  with ``port_index_i`` as an input, so the fold in ``uk_ni_tx_purge`` is built from
+  selects on the port number rather than from wires.
