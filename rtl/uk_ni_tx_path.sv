@@ -7,16 +7,17 @@ module uk_ni_tx_path
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     // Address bits above the port count are unused in reduced builds.
-    input  logic      [AddrWidth-1:0] source_i,
-    input  logic      [AddrWidth-1:0] dest_i,
-    input  uk_label_t [NumLabels-1:0] labels_i,
+    input logic [AddrWidth-1:0] source_i,
+    input logic [AddrWidth-1:0] dest_i,
+    input uk_label_t [NumLabels-1:0] labels_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [ NumBoxes-1:0] stagem_enable_i,
-    input  logic      [ NumBoxes-1:0] stagem_active_i,
-    input  logic      [ NumBoxes-1:0] stage0_bypass_i,
-    output logic                      path_o,           // 1 takes the secondary path
-    output logic                      available_o,
-    output logic                      wait_o            // secondary path waits for its box
+    input logic [NumBoxes-1:0] stagem_enable_i,
+    input logic [NumBoxes-1:0] stagem_active_i,
+    input logic [NumBoxes-1:0] stage0_bypass_i,
+    input uk_ni_tx_pkg::uk_tx_purged_t purged_i,  // paths across a purged link
+    output logic path_o,  // 1 takes the secondary path
+    output logic available_o,
+    output logic wait_o  // secondary path waits for its box
 );
 
   localparam int unsigned BoxWidth = LogPorts - 1;
@@ -73,12 +74,14 @@ module uk_ni_tx_path
   end
 
   // CHOICE
-  assign primary_good = primary_usable && (primary_hit == '0);
-  assign secondary_good = secondary_exists && secondary_usable && (secondary_hit == '0);
+  assign primary_good = primary_usable && (primary_hit == '0) && !purged_i.primary;
+  assign secondary_good = secondary_exists && secondary_usable && (secondary_hit == '0) &&
+                          !purged_i.secondary;
   assign path_o = !primary_good;
   assign available_o = primary_good || secondary_good;
 
   // An enabled box that the fabric has not switched in yet will be in the path
-  assign wait_o = !primary_good && secondary_pending && secondary_usable && (secondary_hit == '0);
+  assign wait_o = !primary_good && secondary_pending && secondary_usable &&
+                  (secondary_hit == '0) && !purged_i.secondary;
 
 endmodule
