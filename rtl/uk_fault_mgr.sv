@@ -28,6 +28,7 @@ module uk_fault_mgr
     input  logic [AddrWidth-1:0] part_fault_region_mask_i,
     input  logic                 part_fault_switch_i,        // region masks switched this cycle
     output logic                 fault_part_abort_o,
+    output logic                 fault_part_published_o,     // update after a switch at the ports
 
     // LINK EVENTS
     input uk_link_event_t [  LogPorts:0][NumPorts-1:0] fabric_fault_event_i,
@@ -45,6 +46,7 @@ module uk_fault_mgr
     output logic      [ NumBoxes-1:0]               fault_all_stagem_enable_o,
     output logic      [ NumBoxes-1:0]               fault_all_stage0_bypass_o,
     output logic      [ NumPorts-1:0][GenWidth-1:0] fault_all_gen_o,
+    output logic      [   LogPorts:0][NumPorts-1:0] fault_all_purged_o,
     output logic      [   LogPorts:0][NumPorts-1:0] fault_fabric_dead_o,
     output logic      [ NumBoxes-1:0]               fault_fabric_stagem_fault_o,
 
@@ -61,7 +63,9 @@ module uk_fault_mgr
   localparam int unsigned NumLevels = LogPorts + 1;
   localparam int unsigned LevelWidth = $clog2(NumLevels);
   localparam int unsigned WaitWidth = 14;
-  localparam logic [WaitWidth-1:0] MinWait = WaitWidth'(4);  // before switch done is trusted
+  localparam int unsigned PipeStages = 1;  // register stage in front of ports and fabric
+  localparam int unsigned FabricWait = 4;  // cycles the fabric gets before done is trusted
+  localparam logic [WaitWidth-1:0] MinWait = WaitWidth'(FabricWait + PipeStages);
 
   typedef enum logic [2:0] {
     UPDATE_IDLE,
@@ -241,6 +245,8 @@ module uk_fault_mgr
   logic dirty_q;
   logic [WaitWidth-1:0] wait_count_q;
   logic masks_moved;
+  logic switch_pending_q;  // switch seen, no update started since
+  logic start;
   logic restart;
   logic stale_block;
   logic switch_settled;
@@ -279,15 +285,17 @@ module uk_fault_mgr
     end
   end
 
-  // Before anything is published in step two, a newer table or a new partition map
+  // Every switch pulse starts an update, also when the masks end up unchanged, because
+  // the partition controller holds the region until one has been published. Before
+  // anything is published in step two, a newer table, a new partition map or a switch
   // restarts the calculation so the generations follow the masks in force.
-  assign restart = ((update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE)) &&
-      (dirty_q || masks_moved);
+  assign start = dirty_q || masks_moved || switch_pending_q || part_fault_switch_i;
+  assign restart = ((update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE)) && start;
 
   always_comb begin
     update_state_d = update_state_q;
     unique case (update_state_q)
-      UPDATE_IDLE:    if (dirty_q || masks_moved) update_state_d = UPDATE_ENABLE;
+      UPDATE_IDLE:    if (start) update_state_d = UPDATE_ENABLE;
       UPDATE_ENABLE:  update_state_d = UPDATE_BUMP;
       UPDATE_BUMP:    update_state_d = UPDATE_PREPARE;
       UPDATE_PREPARE: update_state_d = UPDATE_SWITCH;
@@ -320,6 +328,14 @@ module uk_fault_mgr
       dirty_q <= 1'b0;
     end else if (snapshot || table_changed) begin
       dirty_q <= !snapshot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_pending_q <= 1'b0;
+    end else if (snapshot || part_fault_switch_i) begin
+      switch_pending_q <= !snapshot;
     end
   end
 
@@ -420,6 +436,7 @@ module uk_fault_mgr
   logic [NumLabels-1:0] label_changed;
   logic [ NumPorts-1:0] port_label_touched;
   logic [ NumPorts-1:0] port_box_changed;
+  logic [ NumPorts-1:0] link_purge_changed;  // by link number, any level
   logic [ NumPorts-1:0] calc_bump_d;
 
   always_comb begin
@@ -439,10 +456,19 @@ module uk_fault_mgr
       end
       port_box_changed[port] = (calc_enable_q[port/2] != publish_enable_q[port/2]) ||
           (snap_stage0_fault_q[port/2] != fault_all_stage0_bypass_o[port/2]);
+      link_purge_changed[port] = 1'b0;
+      for (int unsigned level = 0; level <= LogPorts; level++) begin
+        if (snap_purge_q[level][port] != fault_all_purged_o[level][port]) begin
+          link_purge_changed[port] = 1'b1;
+        end
+      end
     end
   end
 
-  assign calc_bump_d = subcube_or(port_label_touched | port_box_changed, snap_masks_q);
+  // A purged link lies in the partition of the port with its number, like a label.
+  assign calc_bump_d = subcube_or(
+      port_label_touched | port_box_changed | link_purge_changed, snap_masks_q
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -487,7 +513,7 @@ module uk_fault_mgr
     end
   end
 
-  // STEP TWO: LABELS, BYPASSES AND GENERATIONS
+  // STEP TWO: LABELS, PURGED LINKS, BYPASSES AND GENERATIONS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_all_stagem_enable_o <= '0;
@@ -502,12 +528,14 @@ module uk_fault_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_all_labels_o        <= '0;
+      fault_all_purged_o        <= '0;
       fault_all_stage0_bypass_o <= '0;
       fault_csr_cube0_lost_o    <= 1'b0;
       publish_masks_q           <= '{default: AllFree};
       publish_enable_q          <= '0;
     end else if (publish) begin
       fault_all_labels_o        <= snap_labels_q;
+      fault_all_purged_o        <= snap_purge_q;
       fault_all_stage0_bypass_o <= snap_stage0_fault_q;
       fault_csr_cube0_lost_o    <= calc_cube0_lost_q;
       publish_masks_q           <= snap_masks_q;
@@ -569,6 +597,33 @@ module uk_fault_mgr
           (|(calc_bump_q & in_region));
     end
   end
+
+  // PUBLISHED PULSE
+  // The first update that starts after a switch owes the partition controller one pulse.
+  // The pulse follows step two through the output register and the register stage in
+  // front of the ports, so it is high in the first cycle in which the ports see it.
+  logic                publish_owed_q;
+  logic [PipeStages:0] published_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      publish_owed_q <= 1'b0;
+    end else if (snapshot) begin
+      publish_owed_q <= publish_owed_q || switch_pending_q || part_fault_switch_i;
+    end else if (publish) begin
+      publish_owed_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      published_q <= '0;
+    end else begin
+      published_q <= {published_q[PipeStages-1:0], publish && publish_owed_q};
+    end
+  end
+
+  assign fault_part_published_o = published_q[PipeStages];
 
   // CRITERION
   uk_fault_mgr_criterion u_criterion (

@@ -23,6 +23,7 @@ rtl/uk_fault_mgr_pick.sv
 rtl/uk_fault_mgr_table.sv
 rtl/uk_fault_mgr_criterion.sv
 rtl/uk_fault_mgr.sv
+rtl/uk_fault_pipe.sv
 rtl/uk_part_ctl_token.sv
 rtl/uk_part_ctl.sv
 rtl/uk_csr_event_record.sv

@@ -3,7 +3,9 @@ module uk_min
   import uk_pkg::*;
 #(
     localparam int unsigned LogPorts = $clog2(NumPorts),
-    localparam int unsigned NumBoxes = NumPorts / 2
+    localparam int unsigned NumBoxes = NumPorts / 2,
+    localparam int unsigned GroupPorts = 8,  // ports behind one fault state register
+    localparam int unsigned NumGroups = NumPorts / GroupPorts
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -104,6 +106,10 @@ module uk_min
   logic [1:0]                         part_csr_error_code;
   logic                               part_fault_region_valid;
   logic                               fault_part_abort;
+  // The partition controller takes the pulse at integration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                               fault_part_published;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                               part_fault_switch;
 
   logic                                 csr_fault_commit;
@@ -115,6 +121,7 @@ module uk_min
   logic [NumBoxes-1:0]                  fault_all_stagem_enable;
   logic [NumBoxes-1:0]                  fault_all_stage0_bypass;
   logic [NumPorts-1:0][GenWidth-1:0]    fault_all_gen;
+  logic [LogPorts:0][NumPorts-1:0]      fault_all_purged;
   logic [LogPorts:0][NumPorts-1:0]      fault_fabric_dead;
   logic [NumBoxes-1:0]                  fault_fabric_stagem_fault;
   logic [NumLabels*(NumLabels-1)/2-1:0] fault_csr_criterion_fail;
@@ -135,8 +142,76 @@ module uk_min
   logic [LogPorts:0][NumBoxes-1:0][1:0]      fabric_csr_firewall;
   logic [LogPorts:0][NumBoxes-1:0][1:0]      fabric_csr_overflow;
 
+  // FAULT STATE REGISTERS
+  // The published fault state and the configuration reach every interface and box one
+  // cycle late, through one register per group of eight ports and one for the fabric.
+  // The fault manager counts this cycle in its waits. The registers read the fault
+  // manager's own outputs.
+  typedef struct packed {
+    uk_label_t [NumLabels-1:0]                 labels;
+    logic      [NumBoxes-1:0]                  stagem_enable;
+    logic      [NumBoxes-1:0]                  stage0_bypass;
+    logic      [LogPorts:0][NumPorts-1:0]      purged;
+    logic      [GroupPorts-1:0][GenWidth-1:0]  gen;
+    uk_cfg_t                                   cfg;
+  } uk_group_state_t;
+
+  typedef struct packed {
+    logic [NumBoxes-1:0]               stagem_enable;
+    logic [NumBoxes-1:0]               stage0_bypass;
+    logic [LogPorts:0][NumPorts-1:0]   dead;
+    logic [NumBoxes-1:0]               stagem_fault;
+    logic [NumPorts-1:0][GenWidth-1:0] gen;
+    logic [TimerWidth-1:0]             watchdog_limit;
+  } uk_fabric_state_t;
+
+  uk_group_state_t [NumGroups-1:0] group_state;
+  // The transmitters take the purged links at integration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  uk_group_state_t [NumGroups-1:0] group_state_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  uk_fabric_state_t                fabric_state;
+  uk_fabric_state_t                fabric_state_q;
+
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    assign group_state[group].labels        = fault_all_labels;
+    assign group_state[group].stagem_enable = fault_all_stagem_enable;
+    assign group_state[group].stage0_bypass = fault_all_stage0_bypass;
+    assign group_state[group].purged        = fault_all_purged;
+    assign group_state[group].gen           = fault_all_gen[group*GroupPorts+:GroupPorts];
+    assign group_state[group].cfg           = csr_all_cfg;
+
+    uk_fault_pipe #(
+        .Width($bits(uk_group_state_t))
+    ) u_fault_pipe (
+        .clk_i  (clk_i),
+        .rst_ni (rst_sync_n),
+        .state_i(group_state[group]),
+        .state_o(group_state_q[group])
+    );
+  end
+
+  assign fabric_state.stagem_enable  = fault_all_stagem_enable;
+  assign fabric_state.stage0_bypass  = fault_all_stage0_bypass;
+  assign fabric_state.dead           = fault_fabric_dead;
+  assign fabric_state.stagem_fault   = fault_fabric_stagem_fault;
+  assign fabric_state.gen            = fault_all_gen;
+  assign fabric_state.watchdog_limit = csr_all_cfg.watchdog_limit;
+
+  uk_fault_pipe #(
+      .Width($bits(uk_fabric_state_t))
+  ) u_fabric_fault_pipe (
+      .clk_i  (clk_i),
+      .rst_ni (rst_sync_n),
+      .state_i(fabric_state),
+      .state_o(fabric_state_q)
+  );
+
   // NETWORK INTERFACES
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    localparam int unsigned Group = port / GroupPorts;
+    localparam int unsigned Member = port % GroupPorts;
+
     uk_ni_tx u_ni_tx (
         .clk_i                (clk_i),
         .rst_ni               (rst_sync_n),
@@ -166,14 +241,14 @@ module uk_min
         .tx_part_token_request_o(tx_part_token_request[port]),
         .tx_part_token_release_o(tx_part_token_release[port]),
         .part_tx_token_grant_i(part_tx_token_grant[port]),
-        .fault_tx_labels_i    (fault_all_labels),
-        .fault_tx_stagem_enable_i(fault_all_stagem_enable),
-        .fault_tx_stage0_bypass_i(fault_all_stage0_bypass),
+        .fault_tx_labels_i    (group_state_q[Group].labels),
+        .fault_tx_stagem_enable_i(group_state_q[Group].stagem_enable),
+        .fault_tx_stage0_bypass_i(group_state_q[Group].stage0_bypass),
         .fabric_tx_stagem_active_i(fabric_all_stagem_active),
-        .fault_tx_gen_i       (fault_all_gen[port]),
+        .fault_tx_gen_i       (group_state_q[Group].gen[Member]),
         .tx_fault_event_o     (tx_fault_event[port]),
         .tx_fault_stale_o     (tx_fault_stale[port]),
-        .csr_tx_cfg_i         (csr_all_cfg)
+        .csr_tx_cfg_i         (group_state_q[Group].cfg)
     );
 
     uk_ni_rx u_ni_rx (
@@ -195,7 +270,7 @@ module uk_min
         .tx_rx_ack_req_ready_i(tx_rx_ack_req_ready[port]),
         .rx_part_idle_o       (rx_part_idle[port]),
         .rx_part_mcast_present_o(rx_part_mcast_present[port]),
-        .fault_rx_gen_i       (fault_all_gen[port]),
+        .fault_rx_gen_i       (group_state_q[Group].gen[Member]),
         .rx_fault_event_o     (rx_fault_event[port]),
         .rx_fault_stale_o     (rx_fault_stale[port])
     );
@@ -212,16 +287,16 @@ module uk_min
       .fabric_rx_flit_o          (fabric_rx_flit),
       .rx_fabric_rsp_i           (rx_fabric_rsp),
       .part_fabric_forced_i      (part_fabric_forced),
-      .fault_fabric_stagem_enable_i(fault_all_stagem_enable),
-      .fault_fabric_stage0_bypass_i(fault_all_stage0_bypass),
-      .fault_fabric_dead_i       (fault_fabric_dead),
-      .fault_fabric_stagem_fault_i(fault_fabric_stagem_fault),
-      .fault_fabric_gen_i        (fault_all_gen),
+      .fault_fabric_stagem_enable_i(fabric_state_q.stagem_enable),
+      .fault_fabric_stage0_bypass_i(fabric_state_q.stage0_bypass),
+      .fault_fabric_dead_i       (fabric_state_q.dead),
+      .fault_fabric_stagem_fault_i(fabric_state_q.stagem_fault),
+      .fault_fabric_gen_i        (fabric_state_q.gen),
       .fabric_fault_stale_o      (fabric_fault_stale),
       .fabric_all_stagem_active_o(fabric_all_stagem_active),
       .fabric_all_stage0_active_o(fabric_all_stage0_active),
       .fabric_fault_switch_done_o(fabric_fault_switch_done),
-      .csr_fabric_watchdog_limit_i(csr_all_cfg.watchdog_limit),
+      .csr_fabric_watchdog_limit_i(fabric_state_q.watchdog_limit),
       .fabric_fault_event_o      (fabric_fault_event),
       .fabric_csr_firewall_o     (fabric_csr_firewall),
       .fabric_csr_overflow_o     (fabric_csr_overflow),
@@ -247,6 +322,7 @@ module uk_min
       .part_fault_region_mask_i  (part_fabric_region_mask),
       .part_fault_switch_i       (part_fault_switch),
       .fault_part_abort_o        (fault_part_abort),
+      .fault_part_published_o    (fault_part_published),
       .fabric_fault_event_i      (fabric_fault_event),
       .rx_fault_event_i          (rx_fault_event),
       .tx_fault_event_i          (tx_fault_event),
@@ -258,6 +334,7 @@ module uk_min
       .fault_all_stagem_enable_o (fault_all_stagem_enable),
       .fault_all_stage0_bypass_o (fault_all_stage0_bypass),
       .fault_all_gen_o           (fault_all_gen),
+      .fault_all_purged_o        (fault_all_purged),
       .fault_fabric_dead_o       (fault_fabric_dead),
       .fault_fabric_stagem_fault_o(fault_fabric_stagem_fault),
       .fault_csr_criterion_fail_o(fault_csr_criterion_fail),

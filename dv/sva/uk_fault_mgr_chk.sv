@@ -9,12 +9,14 @@ module uk_fault_mgr_chk
     input logic                                     rst_ni,
     input logic                                     prepare,
     input logic                                     publish,
+    input logic                                     snapshot,
     input logic                                     switch_settled,
     input logic                                     switch_timeout,
     input logic                                     fabric_fault_switch_done_i,
     input logic                                     part_fault_region_valid_i,
     input logic                                     part_fault_switch_i,
     input logic                                     fault_part_abort_o,
+    input logic                                     fault_part_published_o,
     input logic      [ NumPorts-1:0][AddrWidth-1:0] part_fault_free_mask_i,
     input logic      [ NumPorts-1:0]                stale_any,
     input logic      [ NumPorts-1:0]                calc_bump_q,
@@ -25,12 +27,14 @@ module uk_fault_mgr_chk
     input logic                                     table_overflow,
     input uk_label_t [NumLabels-1:0]                snap_labels_q,
     input logic      [   LogPorts:0][ NumPorts-1:0] snap_purge_q,
+    input logic      [ NumPorts-1:0][AddrWidth-1:0] snap_masks_q,
     input logic      [ NumPorts-1:0][AddrWidth-1:0] publish_masks_q,
     input logic      [ NumBoxes-1:0]                snap_stage0_fault_q,
     input uk_label_t [NumLabels-1:0]                fault_all_labels_o,
     input logic      [ NumBoxes-1:0]                fault_all_stagem_enable_o,
     input logic      [ NumBoxes-1:0]                fault_all_stage0_bypass_o,
     input logic      [ NumPorts-1:0][ GenWidth-1:0] fault_all_gen_o,
+    input logic      [   LogPorts:0][ NumPorts-1:0] fault_all_purged_o,
     input logic      [   LogPorts:0][ NumPorts-1:0] fault_fabric_dead_o,
     input logic      [ NumBoxes-1:0]                fault_fabric_stagem_fault_o,
     input logic                                     fault_csr_label_event_o,
@@ -79,12 +83,14 @@ module uk_fault_mgr_chk
   logic gen_split_published;
   logic gen_split_live;
   logic bump_while_stale;
+  logic [NumPorts-1:0] purge_changed;
+  logic [NumPorts-1:0] purge_touched;
   logic auto_overlap;
   logic table_full;
 
   always_comb begin
-    published_dead = snap_purge_q;
-    snapshot_dead = '0;
+    published_dead = fault_all_purged_o;
+    snapshot_dead = snap_purge_q;
     published_dead[0] = '0;
     for (int level = 1; level <= LogPorts; level++) begin
       for (int link = 0; link < NumPorts; link++) begin
@@ -114,6 +120,26 @@ module uk_fault_mgr_chk
                 AddrWidth'(port), AddrWidth'(other), part_fault_free_mask_i[port]
             )) begin
           bump_while_stale = 1'b1;
+        end
+      end
+    end
+
+    // Ports whose partition holds a link whose purge changes in this update
+    for (int link = 0; link < NumPorts; link++) begin
+      purge_changed[link] = 1'b0;
+      for (int level = 0; level <= LogPorts; level++) begin
+        if (snap_purge_q[level][link] != fault_all_purged_o[level][link]) begin
+          purge_changed[link] = 1'b1;
+        end
+      end
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      purge_touched[port] = 1'b0;
+      for (int link = 0; link < NumPorts; link++) begin
+        if (purge_changed[link] && same_partition(
+                AddrWidth'(port), AddrWidth'(link), snap_masks_q[port]
+            )) begin
+          purge_touched[port] = 1'b1;
         end
       end
     end
@@ -150,6 +176,29 @@ module uk_fault_mgr_chk
     end
   end
 
+  // Open from a switch pulse until the published pulse. An update whose calculation
+  // started while a switch was open owes the pulse when it publishes.
+  logic switch_open_q;
+  logic update_fresh_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_open_q  <= 1'b0;
+      update_fresh_q <= 1'b0;
+    end else begin
+      if (part_fault_switch_i) begin
+        switch_open_q <= 1'b1;
+      end else if (fault_part_published_o) begin
+        switch_open_q <= 1'b0;
+      end
+      if (snapshot && (switch_open_q || part_fault_switch_i)) begin
+        update_fresh_q <= 1'b1;
+      end else if (publish) begin
+        update_fresh_q <= 1'b0;
+      end
+    end
+  end
+
   // DEAD LINKS
   a_dead_matches_when_idle :
   assert property ((update_state_q == StateIdle) |-> fault_fabric_dead_o == published_dead);
@@ -164,8 +213,16 @@ module uk_fault_mgr_chk
   assert property (publish |-> switch_settled && (fabric_fault_switch_done_i || switch_timeout));
   a_no_bump_while_stale :
   assert property (publish |-> !bump_while_stale);
+  a_purge_bumps :
+  assert property (publish |-> (purge_touched & ~calc_bump_q) == '0);
   a_labels_on_publish :
   assert property ($changed(fault_all_labels_o) |-> $past(publish));
+  a_purged_on_publish :
+  assert property ($changed(fault_all_purged_o) |-> $past(publish));
+  a_purged_from_table :
+  assert property ($past(publish) |-> fault_all_purged_o == $past(snap_purge_q));
+  a_no_purge_at_level_0 :
+  assert property (fault_all_purged_o[0] == '0);
   a_bypass_on_publish :
   assert property ($changed(fault_all_stage0_bypass_o) |-> $past(publish));
   a_enable_on_update :
@@ -203,6 +260,16 @@ module uk_fault_mgr_chk
   assert property ($past(publish) |-> fault_all_stage0_bypass_o == $past(snap_stage0_fault_q));
 
   // PARTITION COMMANDS
+  // The pulse comes two cycles after step two, as the ports see it through their
+  // register stage, once for each switch.
+  a_published_after_step_two :
+  assert property (fault_part_published_o |-> $past(publish, 2));
+  a_published_needs_switch :
+  assert property (fault_part_published_o |-> switch_open_q);
+  a_published_owed :
+  assert property ((publish && update_fresh_q) |-> ##2 fault_part_published_o);
+  a_switch_starts_update :
+  assert property ((switch_open_q && (update_state_q == StateIdle)) |-> snapshot);
   a_abort_needs_command :
   assert property (fault_part_abort_o |-> $past(part_fault_region_valid_i));
   a_no_switch_on_abort :

@@ -1,5 +1,5 @@
 """Smoke tests for uk_fault_mgr at 64 ports: counting, automatic labels, the update sequence,
-generations, stage-m faults and partition commands.
+generations, stage-m faults, purged links and partition commands.
 
 Expected values come from the rules in the fault manager note and from the reference model
 in dv/model (enables, bypasses, criterion), never from the design's own outputs.
@@ -24,8 +24,9 @@ NUM_LABELS = 8
 LABEL_BITS = 11
 SETTLE = 80  # cycles from an event or commit to a finished update, with margin
 STEP_ONE_EDGES = 6  # fault manager note, update sequence
-STEP_TWO_EDGES = 7
+STEP_TWO_EDGES = 8
 AUTO_EXTRA_EDGES = 5
+PUBLISHED_EDGES = 13  # from the edge that samples a switch pulse
 SWITCH_BOUND = (1 << 14) - 1  # cycles after which a switch is taken as done
 
 EVENT_BITS = {"parity": 8, "misroute": 4, "watchdog": 2, "overflow": 1}
@@ -71,6 +72,8 @@ class Bench:
         self.sw_stagem = 0
         self.sw_stage0 = 0
         self.force = 0
+        self.cycle = 0
+        self.pulses = []  # cycles with the published pulse high
 
     async def start(self, threshold=4, leak=0):
         dut = self.dut
@@ -89,6 +92,7 @@ class Bench:
         await ClockCycles(dut.clk_i, 3)
         dut.rst_ni.value = 1
         cocotb.start_soon(self.switch_model())
+        cocotb.start_soon(self.pulse_monitor())
         await ClockCycles(dut.clk_i, 2)
 
     def set_masks(self, masks):
@@ -98,8 +102,18 @@ class Bench:
             word |= mask << (6 * port)
         self.dut.part_fault_free_mask_i.value = word
 
+    async def pulse_monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            await ReadOnly()
+            if value(dut.fault_part_published_o):
+                self.pulses.append(self.cycle)
+
     async def switch_model(self):
-        """Fabric stand-in: switch done drops for a while after any enable or bypass change."""
+        """Fabric stand-in: switch done drops for a while after any enable or bypass change.
+        Like the fabric behind its register stage, it sees a change one cycle late."""
         dut = self.dut
         last = None
         low = 0
@@ -145,6 +159,18 @@ class Bench:
         await RisingEdge(dut.clk_i)
         dut.csr_fault_commit_i.value = 0
 
+    async def switch(self, base, mask, masks):
+        """Partition switch over a region: the pulse comes with the new masks."""
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        dut.part_fault_region_base_i.value = base
+        dut.part_fault_region_mask_i.value = mask
+        dut.part_fault_switch_i.value = 1
+        self.set_masks(masks)
+        await RisingEdge(dut.clk_i)
+        dut.part_fault_switch_i.value = 0
+        return self.cycle
+
     async def drive(self, name, data):
         await RisingEdge(self.dut.clk_i)
         getattr(self.dut, name).value = data
@@ -163,7 +189,14 @@ class Bench:
         return [raw >> (2 * port) & 3 for port in range(NUM_PORTS)]
 
     def dead(self):
-        raw = value(self.dut.fault_fabric_dead_o)
+        return self.links(self.dut.fault_fabric_dead_o)
+
+    def purged(self):
+        return self.links(self.dut.fault_all_purged_o)
+
+    @staticmethod
+    def links(handle):
+        raw = value(handle)
         return {(level, link) for level in range(M + 1) for link in range(NUM_PORTS)
                 if raw >> (level * NUM_PORTS + link) & 1}
 
@@ -238,11 +271,11 @@ async def test_reset_values(dut):
     await bench.settle(10)
     assert bench.labels() == [None] * NUM_LABELS
     assert bench.gens() == [0] * NUM_PORTS
-    assert bench.dead() == set()
+    assert bench.dead() == set() and bench.purged() == set()
     assert bench.enables() == 0 and bench.bypasses() == 0 and bench.stagem_faults() == 0
     assert bench.port_faults() == set()
     for name in ("fault_csr_criterion_fail_o", "fault_csr_cube0_lost_o", "fault_csr_overflow_o",
-                 "fault_csr_label_event_o", "fault_part_abort_o"):
+                 "fault_csr_label_event_o", "fault_part_abort_o", "fault_part_published_o"):
         assert value(getattr(dut, name)) == 0, name
 
 
@@ -366,6 +399,7 @@ async def test_ninth_label(dut):
     assert overflow == 1
     check_published(bench, expected)
     assert bench.dead() == set(links) | {(4, 8)}
+    assert bench.purged() == {(4, 8)}
 
     # software takes slot 0 over; the purged link is picked again and overflows again
     bench.sw_labels[0] = Label(4, 0)
@@ -384,6 +418,7 @@ async def test_ninth_label(dut):
     expected.labels[0] = Label(4, 8)
     check_published(bench, expected)
     assert bench.dead() == set(links[1:]) | {(4, 8)}
+    assert bench.purged() == set()
 
 
 @cocotb.test()
@@ -629,6 +664,20 @@ async def test_update_latency(dut):
     step_one = 1 + await edges_until(lambda: (2, 7) in bench.dead())
     assert step_one == STEP_ONE_EDGES + AUTO_EXTRA_EDGES
 
+    # a switch with unchanged masks and nothing to publish still gets its pulse
+    await bench.settle(40)
+    assert bench.pulses == []
+    await RisingEdge(dut.clk_i)
+    dut.part_fault_region_base_i.value = 0
+    dut.part_fault_region_mask_i.value = 0x3F
+    dut.part_fault_switch_i.value = 1
+    await RisingEdge(dut.clk_i)  # the edge that samples the switch
+    dut.part_fault_switch_i.value = 0
+    await ReadOnly()
+    first = bench.cycle
+    await bench.settle(20)
+    assert [cycle - first + 1 for cycle in bench.pulses] == [PUBLISHED_EDGES]
+
 
 @cocotb.test()
 async def test_commit_keeps_automatic(dut):
@@ -695,6 +744,7 @@ async def test_masks_move_mid_update(dut):
     # the region was realigned to 0; only the lower half holds the label and is bumped
     gens = [1 if port < 32 else 0 for port in range(NUM_PORTS)]
     check_published(bench, model_config([Label(2, 8)], masks=masks), gens=gens)
+    assert len(bench.pulses) == 1, f"published pulses {bench.pulses}"
 
 
 @cocotb.test()
@@ -778,3 +828,166 @@ async def test_automatic_label_fails_criterion(dut):
     assert value(dut.fault_csr_criterion_fail_o) == criterion_fail_bits(expected.labels, M)
     assert len(changes) == 1, f"{len(changes)} publications: {changes}"
     assert bench.dead() == expected_dead(expected.labels)
+
+
+async def count_pulses(bench, cycles):
+    start = len(bench.pulses)
+    await bench.settle(cycles)
+    return bench.pulses[start:]
+
+
+@cocotb.test()
+async def test_published_after_switch(dut):
+    """Every switch gets one published pulse, in the cycle after step two reaches the outputs:
+    with unchanged masks and nothing to change, after a split that changes enables, and
+    after the switch bound."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.sw_labels[0] = Label(3, 17)  # lower half
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, model_config([Label(3, 17)]), gens=[1] * NUM_PORTS)
+    assert bench.pulses == []
+
+    # same masks, nothing to publish: generations restart at 0 and stay there
+    await bench.switch(0, 0x3F, [0x3F] * NUM_PORTS)
+    changes = []
+    previous = bench.gens()
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        if bench.gens() != previous:
+            changes.append(bench.cycle)
+            previous = bench.gens()
+    assert len(bench.pulses) == 1, f"published pulses {bench.pulses}"
+    assert len(changes) == 1 and changes[0] < bench.pulses[0]
+    check_published(bench, model_config([Label(3, 17)]), gens=[0] * NUM_PORTS)
+
+    # split into halves: the upper half loses its enables in step two and is bumped once
+    masks = [0x1F] * NUM_PORTS
+    labels = [Label(3, 17)]
+    enables_fell = []
+
+    async def watch_enables():
+        before = bench.enables()
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if bench.enables() != before:
+                enables_fell.append(bench.cycle)
+                before = bench.enables()
+
+    watcher = cocotb.start_soon(watch_enables())
+    await bench.switch(0, 0x3F, masks)
+    pulses = await count_pulses(bench, SETTLE)
+    watcher.cancel()
+    after = model_config(labels, masks=masks)
+    assert after.stagem_enable_mask() == (1 << 16) - 1
+    gens = [0 if port < 32 else 1 for port in range(NUM_PORTS)]
+    check_published(bench, after, gens=gens)
+    assert len(pulses) == 1 and enables_fell == [pulses[0] - 1], (pulses, enables_fell)
+
+    # a switch that never reports done: the pulse still comes, after the bound
+    bench.switch_hold = True
+    bench.sw_labels[1] = Label(2, 40)  # upper half, needs its enables back
+    await bench.commit()
+    await bench.settle(40)
+    await bench.switch(32, 0x1F, masks)
+    pulses = await count_pulses(bench, SWITCH_BOUND - 200)
+    assert pulses == []
+    pulses = await count_pulses(bench, SWITCH_BOUND + 400)
+    assert len(pulses) == 1, f"published pulses {pulses}"
+    bench.switch_hold = False
+    await bench.settle()
+    check_published(bench, model_config([Label(3, 17), Label(2, 40)], masks=masks),
+                    gens=[0] * 32 + [1] * 32)
+
+
+async def fill_then_purge(bench):
+    """Eight labels in the lower half, then a ninth link in the upper half is purged."""
+    dut = bench.dut
+    masks = [0x1F] * NUM_PORTS
+    await RisingEdge(dut.clk_i)
+    bench.set_masks(masks)
+    await bench.settle()
+    links = [(4, link) for link in range(8)]
+    for link in links:
+        await bench.events([link])
+        await ClockCycles(dut.clk_i, 12)
+    await bench.settle()
+    expected = model_config([Label(level, link) for level, link in links], masks=masks)
+    check_published(bench, expected)
+    lower = bench.gens()[0]
+    assert bench.gens() == [lower] * 32 + [0] * 32
+    return masks, links, expected, lower
+
+
+@cocotb.test()
+async def test_purge_published(dut):
+    """A purged link is marked dead in step one and published with a bump of its own
+    partition in step two, with no label and no label event."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    masks, links, expected, lower = await fill_then_purge(bench)
+
+    bench.switch_hold = True
+    overflow = 0
+    label_events = 0
+    await bench.events([(4, 40)])
+    for _ in range(40):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        overflow += value(dut.fault_csr_overflow_o)
+    assert overflow == 1
+    assert bench.dead() == set(links) | {(4, 40)}
+    assert bench.purged() == set()
+    check_published(bench, expected, gens=[lower] * 32 + [0] * 32)
+
+    bench.switch_hold = False
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        label_events += value(dut.fault_csr_label_event_o)
+    assert bench.purged() == {(4, 40)}
+    assert bench.dead() == set(links) | {(4, 40)}
+    check_published(bench, expected, gens=[lower] * 32 + [1] * 32)
+    assert label_events == 0
+
+
+@cocotb.test()
+async def test_purge_released_on_commit(dut):
+    """A commit releases the purged link. Picked again with the table still full, it is
+    purged again in the same step two with no bump. Once software frees a slot it is
+    labelled, and the release and the label give its partition one bump."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    masks, links, expected, lower = await fill_then_purge(bench)
+    await bench.events([(4, 40)])
+    await bench.settle()
+    assert bench.purged() == {(4, 40)}
+    gens = [lower] * 32 + [1] * 32
+    check_published(bench, expected, gens=gens)
+
+    # software takes slot 0 with the same label: released, picked, purged again
+    overflow = 0
+    purged_seen = set()
+    bench.sw_labels[0] = Label(4, 0)
+    await bench.commit()
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        overflow += value(dut.fault_csr_overflow_o)
+        purged_seen.add(frozenset(bench.purged()))
+    assert overflow == 1
+    assert purged_seen == {frozenset({(4, 40)})}
+    check_published(bench, expected, gens=gens)
+
+    # software clears slot 0: link (4, 0) returns and (4, 40) is labelled in slot 0
+    bench.sw_labels[0] = None
+    await bench.commit()
+    await bench.settle()
+    expected = model_config([Label(4, 40)] + [Label(level, link) for level, link in links[1:]],
+                            masks=masks)
+    check_published(bench, expected, gens=[(lower + 1) % 4] * 32 + [2] * 32)
+    assert bench.purged() == set()
+    assert bench.dead() == set(links[1:]) | {(4, 40)}
