@@ -3,10 +3,12 @@ Fault manager
 =============
 
 ``uk_fault_mgr`` turns link errors and software entries into the fault state that every
-port and the fabric use: up to eight labels, dead-link marks, stage-m enables, stage-m
-box faults, stage-0 bypasses and one 2-bit generation per port. It counts errors on every
-link, makes labels on its own once a link passes the threshold, and publishes each change
-in two steps so that no port is sent onto a path that the fabric has not switched in yet.
+port and the fabric use: up to eight labels, purged links, dead-link marks, stage-m
+enables, stage-m box faults, stage-0 bypasses and one 2-bit generation per port. It
+counts errors on every link, makes labels on its own once a link passes the threshold,
+and publishes each change in two steps so that no port is sent onto a path that the
+fabric has not switched in yet. The state reaches the ports and the fabric through one
+register stage (``uk_fault_pipe``), and the update sequence counts that cycle.
 
 Files
 =====
@@ -26,6 +28,8 @@ Files
      - label table, software commits, box inference, overflow purge
    * - ``rtl/uk_fault_mgr_criterion.sv``
      - pairwise criterion over the published labels
+   * - ``rtl/uk_fault_pipe.sv``
+     - register stage between the fault manager and its users, instantiated in ``uk_min``
    * - ``dv/sva/uk_fault_mgr_chk.sv``
      - bound checker
 
@@ -81,10 +85,20 @@ slot knows which. A picked link is handled by the first rule that applies.
      - the link is purged (marked dead without a label) and ``fault_csr_overflow_o``
        pulses for one cycle
 
-A purged link carries no label, so the ports still route across it. Those pairs lose
-packets until software frees a slot or turns on the retry limit. Every ``FAULT_COMMIT``
-releases all purged links and raises their flags again, so a link that now finds a free
-slot is labelled and one that does not is purged again with a new overflow pulse.
+A purged link carries no label. It is published in step two with the labels
+(``fault_all_purged_o``), and path selection treats it like a labelled link, so a pair
+takes its other path when that is clear and is refused when it is not. A purge changes
+the paths of the pairs across it, so it bumps the generation of the partition that holds
+the link, like a label.
+
+Every ``FAULT_COMMIT`` releases all purged links and raises their flags again, so a link
+that now finds a free slot is labelled and one that does not is purged again with a new
+overflow pulse. The commit's own update starts with the links released, but the flag
+comes back through the pick within a few cycles, while that update still waits in the
+switch state, and restarts it. With one purged link, the release and the new purge
+therefore go out in one step two, and the generations do not move. With several purged
+links the picks come one every four cycles, so later ones can miss that window, and
+their release and new purge are then published one after the other, with a bump each.
 
 Software commits
 ----------------
@@ -127,17 +141,18 @@ from the snapshot, so a change that arrives during an update runs another one.
    * - prepare
      - step one goes out (below)
    * - switch
-     - wait at least four cycles and for ``fabric_fault_switch_done_i`` (bounded, see
+     - wait at least five cycles and for ``fabric_fault_switch_done_i`` (bounded, see
        below)
    * - stale
      - wait until no port of a partition to be bumped reports a previous-generation head
    * - publish
      - step two goes out (below)
    * - settle
-     - wait at least four cycles and for ``fabric_fault_switch_done_i``, then idle
+     - wait at least five cycles and for ``fabric_fault_switch_done_i``, then idle
 
-In the switch and stale states a newer table or a mask change restarts the calculation,
-so a second fault that arrives while the first waits is merged into one publication.
+In the switch and stale states a newer table, a mask change or a partition switch
+restarts the calculation, so a second fault that arrives while the first waits is merged
+into one publication.
 
 Step one changes what the fabric needs before the ports may rely on it:
 
@@ -148,8 +163,8 @@ Step one changes what the fabric needs before the ports may rely on it:
   worm stuck in front of that box is purged and the injection links reach a worm
   boundary.
 
-Step two publishes labels, all enables, stage-0 bypasses, the cube_0 flag and the
-generations, and sets the dead marks to exactly the new labels and purged links.
+Step two publishes labels, purged links, all enables, stage-0 bypasses, the cube_0 flag
+and the generations, and sets the dead marks to exactly the new labels and purged links.
 
 The order matters for two reasons. A port uses a secondary path only while its stage-m
 box is enabled and already in the path, so publishing a label before the box has
@@ -157,10 +172,65 @@ switched in would make pairs unreachable for the length of the switch and drop t
 outstanding packets. A released link is returned while the labels still steer traffic
 away from it, so it is back in service and idle before any port routes onto it.
 
+Register stage
+--------------
+
+Labels, purged links, enables, bypasses, dead marks, stage-m faults, generations and the
+configuration (``csr_all_cfg``, with the watchdog limit) go from one flop here to 64
+transmitters, 64 receivers and 224 boxes. ``uk_min`` therefore registers them once more
+near each group of users, in one ``uk_fault_pipe`` per group of eight ports (labels,
+enables, bypasses, purged links, the group's generations and the configuration) and one
+for the fabric (enables, bypasses, dead marks, stage-m faults, all generations and the
+watchdog limit). Every user sees a change exactly one cycle after this unit's outputs.
+Both stages have the same delay, so step one still reaches the fabric before step two
+reaches the ports. ``uk_csr`` reads the outputs of this unit directly. The stages reset to
+0. The configuration is therefore 0 at the users in the first cycle after reset, before
+the ports open.
+
+The waits count the extra cycle as follows.
+
+- The fabric compares the enables and bypasses that it sees with the boxes in its path,
+  so ``fabric_fault_switch_done_i`` falls one cycle later than before. The minimum wait in
+  the switch and settle states went from four to five cycles, which leaves the fabric the
+  same four cycles after it sees a change.
+- The stale bits are computed against the generation the ports and the fabric see.
+  A port can still send a head of the old generation in the cycle after a bump leaves
+  this unit. That head is of the previous generation once the port sees the bump, and the
+  stale bits report it, so the rule that at most two generations exist still holds. The
+  next bump is checked at least ten cycles later, long after the ports have seen the
+  first. The stale wait itself needs no change.
+- ``fault_part_published_o`` is delayed by the output register and the register stage,
+  so it is high in the first cycle in which the ports see step two.
+
 With ``fabric_fault_switch_done_i`` high and the unit idle, counting the edge that samples
-``csr_fault_commit_i`` as the first, step one appears after the 6th edge and step two
-after the 13th. For an automatic label, counting the edge that registers the event that
-reaches the threshold as the first, step one appears after the 11th edge.
+``csr_fault_commit_i`` as the first, the edges after which each step appears are listed
+below. For an automatic label, counting the edge that registers the event that reaches
+the threshold as the first, step one appears at the outputs after the 11th edge (12th at
+the ports).
+
+.. list-table:: Edges from a sampled commit
+   :header-rows: 1
+
+   * - item
+     - outputs of this unit and registers
+     - ports and fabric
+     - before the register stage
+   * - step one (dead marks, rising enables)
+     - 6th
+     - 7th
+     - 6th
+   * - step two (labels, purged links, generations)
+     - 14th
+     - 15th
+     - 13th
+   * - ``fault_csr_criterion_fail_o``
+     - 16th
+     - not used there
+     - 15th
+
+The labels moved by one edge at the registers because of the longer minimum wait, and by
+two at the ports. ``test_update_latency`` in the unit test measures the counts at this
+unit's outputs.
 
 Stage-m and stage-0 boxes
 -------------------------
@@ -180,8 +250,9 @@ Generations
 ===========
 
 A port's generation is bumped by one (modulo 4) in step two when a label that lies in its
-partition changes, or when the enable or bypass of one of its partition's boxes changes.
-Other partitions keep their generations.
+partition changes, when a link of its partition is purged or released, or when the
+enable or bypass of one of its partition's boxes changes. A link lies in the partition
+of the port with its number. Other partitions keep their generations.
 
 Step two waits while ``fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i`` is
 set for any port of a partition that would be bumped. A stale bit means that a head of
@@ -212,15 +283,29 @@ Fault-manager updates and partition commands meet only where they overlap.
   edge after the new masks, while the region is still held, so every port of a new
   partition agrees. The region is
   drained at that moment, so no copy of an older generation is left.
-- The mask change then starts an update that computes the region's enables and bypasses
-  from the labels that now lie in each new partition. A new partition whose enables or
-  bypasses change is bumped once from 0.
+- The switch pulse starts an update, also when the masks do not change, and restarts
+  one that waits in the switch or stale state. That update computes the region's
+  enables and bypasses from the labels that now lie in each new partition. A new
+  partition whose enables or bypasses change is bumped once from 0.
 - A port whose mask changes without a switch pulse is set to 0 (or 1 if its new
   partition is bumped) in the step two that follows.
 
-Until that update has switched the stage-m boxes, a new partition runs with the enables
-of its old parts, so a pair that needs a newly enabled box is refused for a few tens of
-cycles after the switch.
+The partition controller holds the region from the switch until
+``fault_part_published_o``. That one-cycle pulse comes once step two of the first update
+that starts at or after the switch pulse is visible at the ports, so no source in the
+region sends before the new enables are in place and published. It comes after every
+switch, also when the update changes nothing and when the switch bound below expires. A
+switch that arrives while an update is in step two or settling is served by the next
+update. The pulse is delayed by anything that delays step two, so a previous-generation
+head of another partition that is bumped in the same update also keeps the region
+held.
+
+With ``fabric_fault_switch_done_i`` high, no stale port and the unit idle, counting the
+edge that samples ``part_fault_switch_i`` as the first, step two appears at the outputs
+after the 12th edge and the pulse is high after the 13th. A partition command whose
+masks change on the 7th edge after its write (see the interface note, partition
+commands) therefore gets its pulse after the 20th edge. An update that has to switch
+stage-m or stage-0 boxes takes as long as the fabric needs.
 
 Watchdog limit of zero
 ======================
@@ -232,7 +317,7 @@ the fabric holds the data VC of both ports of that box for ever.
 The fault manager bounds its own part of the wait. In the switch, stale and settle states
 a switch that has not reported done 2^14 - 1 = 16,383 cycles after the step went out is
 taken as done, and the update goes on. Other partitions therefore keep getting their
-updates. The two ports behind the stuck box stay held, and pairs that need that box's
+updates, and a partition command that waits for ``fault_part_published_o`` gets it. The two ports behind the stuck box stay held, and pairs that need that box's
 secondary path are refused by their sources until the box is in the path. A legitimate
 switch never takes that long unless a consumer holds its egress for longer than the
 bound, and then the same pairs are refused for the rest of the wait.
@@ -245,7 +330,8 @@ possible.
 Ports
 =====
 
-The ports are fixed in ``doc/interface.rst``. One output is specific to this unit.
+The ports are fixed in ``doc/interface.rst``. These outputs are specific to this unit or
+new in it.
 
 .. list-table::
    :header-rows: 1
@@ -257,15 +343,25 @@ The ports are fixed in ``doc/interface.rst``. One output is specific to this uni
      - 2 per port
      - bit 0 the injection link, bit 1 the ejection link of that port has reached the
        error threshold. High until the next leak tick takes the count below it.
+   * - ``fault_all_purged_o``
+     - (m + 1) x N
+     - links dead without a label, published in step two with the labels. Level 0 is
+       always 0.
+   * - ``fault_part_published_o``
+     - 1
+     - one-cycle pulse once step two of the first update after a switch pulse is visible
+       at the ports
 
 Checker
 =======
 
 ``uk_fault_mgr_chk`` is bound to the unit. It checks that:
 
-- when idle, the dead marks are exactly the published labels' links and the purged links;
-- in step two every link of the new labels is already dead and every rising enable is
-  already high;
+- when idle, the dead marks are exactly the published labels' links and purged links;
+- in step two every link of the new labels and every new purged link is already dead
+  and every rising enable is already high;
+- purged links change only in step two, take the table's purged links, never lie at
+  level 0, and bump every partition that holds a link whose purge changed;
 - step two comes only with switch done high or after the bound, and never bumps a port
   whose partition has a stale port;
 - labels and bypasses change only in step two, enables only in one of the two steps, and
@@ -276,6 +372,9 @@ Checker
   under the active masks whenever the last mask change came with a switch pulse;
 - a faulty stage-m box is never enabled;
 - an abort comes only while a command waits, and no switch comes in an abort cycle;
+- the published pulse comes two cycles after a step two, only while a switch waits for
+  it, and always after the first step two whose calculation started at or after a
+  switch, and the unit never sits idle while a switch waits for it;
 - no two automatic labels cover one link, and an overflow comes only with a full table.
 
 Unit test
@@ -284,7 +383,8 @@ Unit test
 ``dv/unit/fault_smoke`` runs ``uk_fault_mgr`` alone at 64 ports with its checker
 (``python dv/unit/fault_smoke/run_smoke.py``, build folder ``build/fault_smoke``). A
 small Python stand-in for the fabric lowers switch done for six cycles after every enable
-or bypass change. Expected enables, bypasses, cube_0 flags and criterion bits come from
+or bypass change, one cycle after the change leaves the unit, as the fabric does behind
+its register stage. Expected enables, bypasses, cube_0 flags and criterion bits come from
 the reference model in ``dv/model``. Expected labels and generations come from the rules
 above.
 
@@ -304,7 +404,8 @@ above.
    * - ``test_many_links_at_once``
      - five links on five levels in one cycle, all labelled
    * - ``test_ninth_label``
-     - overflow pulse, purge, release and new overflow on commit, label after a clear
+     - overflow pulse, purge, release and new overflow on commit, label after a clear,
+       purged links published
    * - ``test_update_order``
      - dead links and enables before labels, labels held until switch done, a clear
        returns the link before the label goes
@@ -320,13 +421,15 @@ above.
    * - ``test_random_tables``
      - 25 random software tables over five partitions against the model
    * - ``test_update_latency``
-     - the edge counts of step one and step two above
+     - the edge counts of step one and step two at the outputs above, and of the
+       published pulse after a switch with unchanged masks
    * - ``test_commit_keeps_automatic``
      - an automatic label survives a commit, and moves when software takes its slot
    * - ``test_no_wrap_while_stale``
      - three changes while stale give one bump
    * - ``test_masks_move_mid_update``
-     - a partition switch while step two waits restarts the calculation on the new masks
+     - a partition switch while step two waits restarts the calculation on the new masks,
+       one published pulse
    * - ``test_reset_mid_update``
      - reset with step one out clears tables, counters and outputs
    * - ``test_switch_timeout``
@@ -334,3 +437,17 @@ above.
    * - ``test_automatic_label_fails_criterion``
      - an automatic label that fails the criterion with a software label goes out with one
        bump in a single step two, and its criterion bit follows
+   * - ``test_published_after_switch``
+     - one published pulse per switch, with unchanged masks and nothing to publish, after a
+       split whose enables fall in step two (the pulse in the cycle after they leave the
+       unit), and after the switch bound
+   * - ``test_purge_published``
+     - a purged link is dead in step one and published in step two with a bump of its
+       own partition only, and no label event
+   * - ``test_purge_released_on_commit``
+     - a commit with the table still full purges the link again in the same step two with
+       no bump, and a commit that frees a slot labels it, releases the purge and bumps
+       each partition once
+
+The unit test runs the fault manager without ``uk_fault_pipe``. The stage itself is
+exercised only by the top-level tests.

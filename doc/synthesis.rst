@@ -309,14 +309,15 @@ Setup is met at both corners in every unit.
   net reaches all 224 boxes and takes 0.85 ns to switch before placement, and runs
   through the watchdog compare of one output VC into its credit counter. Buffering in
   placement shortens the net, but it spans the fabric, so it stays the path to watch.
+  The limit now comes from the fabric's own fault state register (below), so the wire
+  from ``uk_csr`` is off this path, but the fanout inside the fabric is the same.
 * ``uk_ni_tx`` keeps 2.44 ns (2.53 ns in the earlier table), and its worst path still
   starts at a port. From the published generation (``fault_tx_gen_i``) it runs through
   the send decision, the link credit logic and the multicast logic to
   ``u_slots/dest_seq_o``. In the block that input comes from a register in
   ``uk_fault_mgr`` but reaches 64 interfaces spread over the die, so the 2.5 ns budget
-  at the port is not assured. Registering the published
-  fault state (labels, enables, bypasses and generation together) at each interface
-  would remove the risk.
+  at the port is not assured. The published fault state is now registered once more
+  near each group of eight interfaces (below), which shortens that wire to one group.
 * Hold fails in two places, and neither needs an RTL change. Outputs driven straight
   from a flip-flop miss the 0.2 ns hold time at the receiver by 0.09 ns at the fast
   corner. The data and address pins of the SRAM macros miss their hold time by 0.24 ns
@@ -326,6 +327,24 @@ Setup is met at both corners in every unit.
 * The reset net and configuration inputs that fan out to tens of pins break the slew,
   capacitance and fanout limits before buffering. They are left to the buffering in
   placement.
+
+Fault state register stage
+--------------------------
+
+``uk_min`` places one ``uk_fault_pipe`` per group of eight ports and one in front of the
+fabric. They take the fault manager's labels, purged links, enables, bypasses, dead
+marks, stage-m faults and generations, and the configuration with the watchdog limit.
+The fault manager's outputs then drive nine registers and ``uk_csr`` instead of 128
+interfaces and 224 boxes, and each interface input starts at a register whose loads are
+eight interfaces. The fault manager counts the extra cycle in its waits (see the fault
+manager note, register stage).
+
+From the field widths at 64 ports, a group stage holds 676 bits (88 of labels, 32 each
+of enables and bypasses, 448 of purged links, 16 of generations and 60 of
+configuration) and the fabric stage 688 bits, so the stages add 6,096 flip-flops. This
+count is computed, not synthesized. No synthesis or timing run has been made since the
+stages were added, so every row above is from the revision before them, and the
+inter-unit paths they shorten are still covered only by the port budgets.
 
 A path between two units uses the output logic of one and the input logic of the other.
 Every unit run gives each side 2.5 ns outside the unit, so a failure can hide at a unit
