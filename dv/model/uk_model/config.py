@@ -1,5 +1,7 @@
 from dataclasses import dataclass, field
 
+from .delivery import ModelUndefined
+
 NUM_LABELS = 8
 FULL_MASK_64 = 0x3F
 
@@ -58,6 +60,7 @@ class Config:
     stagem_force: bool = False
     stagem_box_fault: int = 0
     stage0_box_fault: int = 0
+    purged: frozenset = frozenset()  # (stage, link) dead without a label
 
     def __post_init__(self):
         self.m = log2(self.num_ports)
@@ -76,6 +79,7 @@ class Config:
             stagem_force=self.stagem_force,
             stagem_box_fault=self.stagem_box_fault,
             stage0_box_fault=self.stage0_box_fault,
+            purged=frozenset(self.purged),
         )
 
     # PARTITIONS
@@ -107,6 +111,9 @@ class Config:
     def valid_labels(self):
         """Labels that are held: valid, with a stage from 1 to m."""
         return [label for label in self.labels if label is not None and 1 <= label.stage <= self.m]
+
+    def link_purged(self, stage, link):
+        return (stage, link) in self.purged
 
     def label_in_partition(self, label, members):
         return any(link in members for link in label.links(self.m))
@@ -140,6 +147,19 @@ class Config:
             ):
                 return True
         return False
+
+
+def purged_links(faulted, labels, m):
+    """Links with a lasting fault that no published label covers.
+
+    The table holds eight labels, and a link it cannot label is purged. Software sees which
+    links got labels in LABEL[a], so a test that knows its faulted links derives the rest.
+    """
+    held = [label for label in labels if label is not None and 1 <= label.stage <= m]
+    return frozenset(
+        (stage, link) for stage, link in faulted
+        if 1 <= stage <= m and not any(label.covers(stage, link, m) for label in held)
+    )
 
 
 def insert_bit(value, position, bit):
@@ -187,6 +207,23 @@ PART_ERROR_NONE = 0
 PART_ERROR_REGION = 1
 PART_ERROR_TIMEOUT = 2
 PART_ERROR_ABORTED = 3
+
+
+def partition_command_outcome(config, base, mask, new_masks, aborted=False, abort_meets_switch=False):
+    """Result code and configuration after a command.
+
+    A rejected region reports code 1 before any abort can reach it. An abort (``PART_CMD``
+    bit 30 while busy, or a label in the region) that comes before the switch ends the
+    command with code 3, and the region resumes with its old masks.
+    """
+    code = partition_command_error(config, base, mask, new_masks)
+    if code:
+        return code, config.copy()
+    if abort_meets_switch:
+        raise ModelUndefined("abort in the cycle of the switch: the outcome is the same-cycle table's")
+    if aborted:
+        return PART_ERROR_ABORTED, config.copy()
+    return PART_ERROR_NONE, apply_partition_command(config, base, mask, new_masks)
 
 
 def head_allowed(config, link, source, dest):

@@ -3,6 +3,12 @@ from dataclasses import dataclass
 NUM_PORTS = 64
 NUM_LABELS = 8
 
+# Four expiries of a packet's own timer at the reset timeout of 1,024 cycles take 4,096
+# cycles, more than the 1,500-cycle recovery bound and a resend round trip.
+RETRY_LIMIT_RESET = 4
+PART_CMD_GO = 1 << 31
+PART_CMD_ABORT = 1 << 30
+
 
 @dataclass(frozen=True)
 class Register:
@@ -32,11 +38,11 @@ def build_register_map(num_ports=NUM_PORTS):
         Register("PARAM", 0x004, "RO", 0xFFFF, param),
         Register("WATCHDOG_LIMIT", 0x010, "RW", 0xFFFF, 512),
         Register("RETRANS_TIMEOUT", 0x014, "RW", 0xFFFF, 1024),
-        Register("RETRY_LIMIT", 0x018, "RW", 0xF, 0),
+        Register("RETRY_LIMIT", 0x018, "RW", 0xF, RETRY_LIMIT_RESET),
         Register("FAULT_THRESHOLD", 0x01C, "RW", 0xFF, 4),
         Register("LEAK_PERIOD", 0x020, "RW", 0xFFFF, 4096),
         Register("CFG_COMMIT", 0x024, "WO", 0x1, 0),
-        Register("PART_CMD", 0x030, "WO", 0x80003F3F, 0),
+        Register("PART_CMD", 0x030, "WO", 0xC0003F3F, 0),
         Register("PART_STATUS", 0x034, "RO", 0x307, 0),
         Register("PART_TIMEOUT", 0x038, "RW", 0xFFFF, 0),
         Register("FAULT_COMMIT", 0x040, "WO", 0x1, 0),
@@ -66,7 +72,7 @@ def build_register_map(num_ports=NUM_PORTS):
         Register("PORT_FAULT_HI", 0x0DC, "RO", high_ports, 0),
         Register("WATCHDOG_LIMIT_ACTIVE", 0x0E0, "RO", 0xFFFF, 512),
         Register("RETRANS_TIMEOUT_ACTIVE", 0x0E4, "RO", 0xFFFF, 1024),
-        Register("RETRY_LIMIT_ACTIVE", 0x0E8, "RO", 0xF, 0),
+        Register("RETRY_LIMIT_ACTIVE", 0x0E8, "RO", 0xF, RETRY_LIMIT_RESET),
         Register("FAULT_THRESHOLD_ACTIVE", 0x0EC, "RO", 0xFF, 4),
         Register("LEAK_PERIOD_ACTIVE", 0x0F0, "RO", 0xFFFF, 4096),
     ]
@@ -97,7 +103,12 @@ def firewall_event(stage, box, port_input, count):
 
 
 def part_command(base, mask):
-    return 1 << 31 | (mask & 0x3F) << 8 | (base & 0x3F)
+    return PART_CMD_GO | (mask & 0x3F) << 8 | (base & 0x3F)
+
+
+def part_abort():
+    """PART_CMD value that aborts a busy command; while idle it does nothing."""
+    return PART_CMD_ABORT
 
 
 # ACCESS RULES
@@ -114,8 +125,11 @@ IRQ_PORT_FAULT = 1 << 8
 BUSY_REFUSED = ("PART_CMD",)
 
 
-def access_refused(address, write, privileged=True, busy=False, num_ports=NUM_PORTS):
-    """True when the slave must answer PSLVERR and change nothing."""
+def access_refused(address, write, privileged=True, busy=False, num_ports=NUM_PORTS, data=0):
+    """True when the slave must answer PSLVERR and change nothing.
+
+    A PART_CMD write with the abort bit is never refused for being busy.
+    """
     register = {r.address: r for r in build_register_map(num_ports)}.get(address)
     if register is None:
         return True
@@ -123,6 +137,8 @@ def access_refused(address, write, privileged=True, busy=False, num_ports=NUM_PO
         return False
     if not register.writable() or not privileged:
         return True
+    if register.name == "PART_CMD" and data & PART_CMD_ABORT:
+        return False
     return busy and (register.name in BUSY_REFUSED or register.name.startswith("PART_MASK") and
                      not register.name.startswith("PART_MASK_ACTIVE"))
 

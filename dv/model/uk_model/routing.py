@@ -23,8 +23,11 @@ def path_links(source, dest, m, secondary=False):
     return {stage: stage_link(source, dest, stage, m, secondary) for stage in range(m, -1, -1)}
 
 
-def path_clean(source, dest, m, labels, secondary=False):
+def path_clean(source, dest, m, labels, secondary=False, purged=()):
+    """No label covers a link of the path, and no link of it is purged (dead without a label)."""
     links = path_links(source, dest, m, secondary)
+    if any((stage, link) in purged for stage, link in links.items() if stage >= 1):
+        return False
     return not any(
         label.covers(stage, link, m)
         for label in labels
@@ -46,7 +49,7 @@ def select_path(config, source, dest):
     labels = config.valid_labels()
     for kind, secondary in ((PRIMARY, False), (SECONDARY, True)):
         if path_usable(config, source, dest, secondary) and path_clean(
-            source, dest, config.m, labels, secondary
+            source, dest, config.m, labels, secondary, config.purged
         ):
             return kind
     return None
