@@ -209,6 +209,20 @@ monitor are in ``dv/tests/top/partitions.py``.
        beside it. A reset in mid-recovery.
    * - ``test_review``
      - CR-1 to CR-4 and CR-6, DR-1, DR-2, DR-4, DR-5, DR-6, DR-7, DR-9, DR-12 and DR-13.
+   * - ``test_review_fixes``
+     - CR-7 to CR-12. A split right after a worm's tail is lost on an injection link, with
+       every flit on all 448 links followed worm by worm: no flit of a worm across the new
+       boundary and no flit of an older worm in the region after the switch. A merge whose
+       new partition needs stage-m boxes, first while the fault manager still waits on an
+       earlier update, then a split and a second merge, with no refusal. Nine stuck links
+       under 60% load, the ninth purged (found from ``LABEL``), with the model routing
+       around it and the 32 pairs it cuts with the criterion refused or dropped. Parity on
+       an injection link and lost credits on an ejection link, read as the exact
+       ``LINK_EVENT`` bit, ``PORT_FAULT`` at ``FAULT_THRESHOLD`` and interrupt bits 6 and 8.
+       Six stage-m labels set and cleared three times under traffic with a threshold of one,
+       and no label, port link event or error copy. A split behind a held consumer with
+       ``PART_TIMEOUT`` 0, aborted by ``PART_CMD`` bit 30: code 3, the old masks, and the
+       egress of partition 0-15 cycle-identical to a run without it.
    * - ``test_protocol``
      - The protocol cases PC-1 to PC-8 of ``dv/tests/cases/protocol_cases.rst``.
    * - ``test_partitions``
