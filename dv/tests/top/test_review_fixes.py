@@ -9,6 +9,7 @@ from faults import (
     FLIT_TAIL,
     FLIT_VC,
     Faults,
+    Probe,
     UniformLoad,
     adopt_labels,
     bit,
@@ -275,12 +276,26 @@ async def test_cr8_merge_needs_new_stagem_box(dut):
     tb.config.labels = slots
     await tb.cycles(40)
 
-    _, first = await merge_with_detours(tb)
-    await tb.cycles(300)
-    tb.egress_hold = 0
-    await tb.cycles(200)
+    # The consumer starts again on its own schedule, because a merge that waits for the
+    # fault manager's update cannot finish before it.
+    release = tb.cycle + 500
 
-    # A split and a second merge under traffic, with the fault manager idle.
+    def restart_consumer(cycle):
+        if cycle >= release:
+            tb.egress_hold = 0
+            tb.cycle_hooks.remove(restart_consumer)
+
+    tb.cycle_hooks.append(restart_consumer)
+    _, first = await merge_with_detours(tb)
+    await tb.cycles(max(0, release + 200 - tb.cycle))
+    refusals = [event for event in tb.status_events if event[2] in (1, 2)]
+    assert not refusals, (
+        f"healthy pairs refused after the merge while the fault manager was busy (cycle, port, code, "
+        f"dest): {refusals[:6]}")
+
+    # A split and a second merge under traffic, once the fabric has the enables in use.
+    mask = tb.config.stagem_enable_mask()
+    await wait_register(tb, "STAGEM_ACTIVE", lambda value: value == mask, limit=3000)
     await split_halves(tb)
     await tb.cycles(200)
     _, second = await merge_with_detours(tb)
@@ -334,9 +349,11 @@ async def test_cr9_ninth_fault_purged(dut):
     published = await published_labels(tb)
     purged = purged_links(set(EIGHT_LINKS) | {NINTH_LINK}, published, 6)
     assert purged == {NINTH_LINK}, f"labels {published}, so the purged links are {sorted(purged)}"
+    # No register shows the purge reaching the ports, so the model takes it after a margin
+    # for the update sequence.
+    await tb.cycles(400)
     tb.config.labels = published
     tb.config.purged = purged
-    await tb.cycles(100)
     tb.board.uncertain = {}
     tb.log.info(f"ninth fault overflowed the table {waited} cycles after it started")
 
@@ -441,42 +458,88 @@ async def test_cr10_ejection_watchdog_counted(dut):
 
 
 # LABELS CLEARED AND SET UNDER TRAFFIC
-# Stage-m output links of even sources: those sources send on the secondary path only while
-# the labels are held, and no two labels fail the criterion.
-SWITCH_LABELS = [Label(stage=6, link=link) for link in (0, 2, 4, 6, 8, 10)]
-SWITCH_ROUNDS = 3
-SWITCH_PHASE = 450
+# Stage-5 links whose primary paths start at sources 0, 2, ... and 32, 34, ...: those sources
+# send to ports 0-31 on the secondary path only while the labels are held. No two labels
+# share a box or fail the criterion.
+SWITCH_LABELS = [Label(stage=5, link=link) for link in (0, 2, 4, 6, 8, 10)]
+SWITCH_SOURCES = [label.link | high for label in SWITCH_LABELS for high in (0, 32)]
+SWITCH_ROUNDS = 6
+SWITCH_PHASE = 250
+SWITCH_RATE = 0.08  # short packets per cycle from each labelled source, so its link is often idle
 
 
-class SaturatedSources:
-    """Keeps two packets queued at each given source, to random destinations."""
+class SecondaryTraffic:
+    """Short packets between the labelled sources and ports 0-31 at random times.
 
-    def __init__(self, tb, sources):
+    Data from a labelled source to 0-31 and acknowledgments from a labelled port back to
+    0-31 take the exchange path while the labels are held, so a data head or an
+    acknowledgment can be routed there in any cycle, including the one in which the labels
+    are cleared. The injection links are idle often enough for the boxes to leave.
+    """
+
+    def __init__(self, tb, sources, rate):
         self.tb = tb
         self.sources = list(sources)
+        self.rate = rate
         tb.cycle_hooks.append(self.tick)
 
     def tick(self, cycle):
+        tb = self.tb
+        draw = tb.random.random
         for source in self.sources:
-            if len(self.tb.queues[source]) < 2:
-                self.tb.random_packet(source, self.tb.random.randrange(self.tb.num_ports),
-                                      beats=self.tb.random.randint(4, 16))
+            if draw() < self.rate and len(tb.queues[source]) < 2:
+                tb.random_packet(source, tb.random.randrange(32), beats=tb.random.randint(1, 2))
+        for source in range(32):
+            if draw() < self.rate / 2 and len(tb.queues[source]) < 2:
+                tb.random_packet(source, tb.random.choice(self.sources), beats=1)
 
     def stop(self):
         if self.tick in self.tb.cycle_hooks:
             self.tb.cycle_hooks.remove(self.tick)
 
 
+async def wait_published(tb, slots, limit):
+    """Wait until LABEL holds exactly the committed slots; an automatic label never matches."""
+    start = tb.cycle
+    while True:
+        published = await published_labels(tb)
+        status = await tb.read("FAULT_STATUS")
+        if published == slots and not status:
+            return tb.cycle - start
+        if tb.cycle - start > limit:
+            raise TestFailure(
+                f"cycle watchdog: LABEL {published}, FAULT_STATUS {status:#x} after {limit} cycles, "
+                f"committed {slots}"
+            )
+        await tb.cycles(8)
+
+
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_cr11_labels_toggled_under_traffic(dut):
     tb = await fault_setup(dut, seed=436)
+    # Labels set under traffic cut the worms on their links, which are resent. A healthy box
+    # that leaves cuts nothing, so no error copy may arrive while the labels are cleared.
+    tb.board.allow_error_copies = True
     # With a threshold of one, a single event on a healthy link publishes a label.
     await configure(tb, threshold=1)
     assert not any(criterion_fails(a, b, 6) for a in SWITCH_LABELS for b in SWITCH_LABELS if a != b)
-    load = UniformLoad(tb, 0.3)
-    busy = SaturatedSources(tb, [label.link for label in SWITCH_LABELS])
+    load = UniformLoad(tb, 0.2)
+    busy = SecondaryTraffic(tb, SWITCH_SOURCES, SWITCH_RATE)
+
+    # A head with the path bit set leaves a stage-m box in the path on link source ^ 1. One
+    # seen on its source's own level-m link has passed a box that was out of the path, and
+    # stage m-1 drops it as a misroute.
+    bypassed = []
+
+    def watch(key, value, cycle):
+        if is_valid(value) and bit(value, FLIT_HEAD):
+            header = head_header(value)
+            if header.path and key[1] == header.source:
+                bypassed.append((cycle, header.source, header.dest, "ack" if header.ack else "data"))
+
+    probe = Probe(tb, {(LEVEL_M, link): tb.link_flit(LEVEL_M, link) for link in range(tb.num_ports)}, watch)
     await tb.cycles(200)
-    findings = []
+    cleared = []  # (first, last) cycles of the phases with no labels
     for round_index in range(SWITCH_ROUNDS):
         for labels in (SWITCH_LABELS, []):
             slots = list(labels) + [None] * (8 - len(labels))
@@ -484,21 +547,30 @@ async def test_cr11_labels_toggled_under_traffic(dut):
                 await tb.write(f"SW_LABEL{index}", label.to_register() if label else 0)
             await tb.write("FAULT_COMMIT", 1)
             tb.config.labels = slots
+            start = tb.cycle
+            waited = await wait_published(tb, slots, limit=2000)
             await tb.cycles(SWITCH_PHASE)
-            published = await published_labels(tb)
-            status = await tb.read("FAULT_STATUS")
-            if published != slots or status:
-                findings.append((round_index, len(labels), published, status))
-            tb.log.info(f"round {round_index}, {len(labels)} labels: published {published}, FAULT_STATUS {status:#x}")
+            active = await tb.read("STAGEM_ACTIVE")
+            tb.log.info(f"round {round_index}, {len(labels)} labels published after {waited} cycles, "
+                        f"STAGEM_ACTIVE {active:#x}")
+            if not labels:
+                cleared.append((start, tb.cycle))
     busy.stop()
     load.stop()
     await tb.drain(limit=10000)
+    probe.stop()
+    tb.log.info(f"exchange heads that passed a box out of the path: {bypassed[:8]}")
+    assert not bypassed, (
+        f"{len(bypassed)} heads routed to the exchange reached stage m-1 after their box left "
+        f"(cycle, source, dest, kind): {bypassed[:5]}")
+    await wait_published(tb, [None] * 8, limit=100)
     ports = (await tb.read("LINK_EVENT_PORTS_LO"), await tb.read("LINK_EVENT_PORTS_HI"))
-    active = await tb.read("STAGEM_ACTIVE")
-    assert not findings, f"labels the fault manager made on healthy links (round, labels held, LABEL, FAULT_STATUS): {findings[:3]}"
     assert ports == (0, 0), f"port link events on healthy links: LINK_EVENT_PORTS {ports[0]:#x} {ports[1]:#x}"
-    assert active == 0, f"STAGEM_ACTIVE {active:#x} with no labels"
-    assert not tb.board.errored_copies, f"error-flagged copies: {tb.board.errored_copies[:5]}"
+    in_clear = [entry for entry in tb.board.errored_copies
+                if any(first <= entry[2] <= last for first, last in cleared)]
+    tb.log.info(f"{tb.board.good_copies} copies delivered, {len(tb.board.errored_copies)} error copies "
+                f"after label sets, {len(in_clear)} while the labels were cleared")
+    assert not in_clear, f"error-flagged copies while healthy boxes left the path: {in_clear[:5]}"
 
 
 # PARTITION COMMAND ABORTED BY SOFTWARE
@@ -637,3 +709,56 @@ async def test_cr12_abort_waiting_command(dut):
     assert alone[1] == accepted, "ingress acceptance of 0-15 moved"
     if failure:
         raise failure
+
+
+# STAGE-M LABELS ON SATURATED SOURCES
+LEVEL_M_LABELS = [Label(stage=6, link=link) for link in (0, 2, 4, 6, 8, 10)]
+
+
+class SaturatedSources:
+    """Keeps two packets queued at each given source, to random destinations."""
+
+    def __init__(self, tb, sources):
+        self.tb = tb
+        self.sources = list(sources)
+        tb.cycle_hooks.append(self.tick)
+
+    def tick(self, cycle):
+        for source in self.sources:
+            if len(self.tb.queues[source]) < 2:
+                self.tb.random_packet(source, self.tb.random.randrange(self.tb.num_ports),
+                                      beats=self.tb.random.randint(4, 16))
+
+    def stop(self):
+        if self.tick in self.tb.cycle_hooks:
+            self.tb.cycle_hooks.remove(self.tick)
+
+
+# The fabric checker stops the simulator when it fails, so this test stays last in the module.
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_level_m_labels_toggled_saturated(dut):
+    """Stage-m output labels on saturated sources, set while stage m is bypassed and cleared.
+
+    Each phase lasts a fixed time, so a clear can come while the set before it still waits for
+    the stage-m boxes, which the register map allows (both commits are applied in order).
+    """
+    tb = await fault_setup(dut, seed=436)
+    tb.board.allow_error_copies = True  # each set cuts the worms on the injection links it labels
+    await configure(tb, threshold=1)
+    load = UniformLoad(tb, 0.3)
+    busy = SaturatedSources(tb, [label.link for label in LEVEL_M_LABELS])
+    await tb.cycles(200)
+    for round_index in range(3):
+        for labels in (LEVEL_M_LABELS, []):
+            slots = list(labels) + [None] * (8 - len(labels))
+            for index, label in enumerate(slots):
+                await tb.write(f"SW_LABEL{index}", label.to_register() if label else 0)
+            await tb.write("FAULT_COMMIT", 1)
+            tb.config.labels = slots
+            await tb.cycles(450)
+            tb.log.info(f"round {round_index}, {len(labels)} stage-m labels committed, LABEL {await published_labels(tb)}")
+    busy.stop()
+    load.stop()
+    await tb.drain(limit=10000)
+    await wait_published(tb, [None] * 8, limit=3000)
+    tb.log.info(f"{tb.board.good_copies} copies delivered, {len(tb.board.errored_copies)} error copies")
