@@ -27,7 +27,6 @@ from uk_model.config import PART_ERROR_ABORTED, head_allowed
 from uk_model.registers import IRQ_LINK_EVENT, IRQ_PART_DONE, IRQ_PART_ERROR, IRQ_PORT_FAULT, part_abort, part_command
 
 STUCK_BIT = FLIT_DATA + 10
-HOLD_AFTER_SWITCH = 8  # cycles the region stays held after its masks switch
 LEVEL_M = 6
 
 
@@ -179,12 +178,17 @@ async def test_cr7_switch_after_injection_watchdog_abort(dut):
     cut.stop()
     await tb.write("PART_CMD", part_command(0, 0x1F))
     go = tb.cycle
+    # The masks in use read as the new ones from the edge after the switch, so the switch
+    # took place no later than the read that first sees them.
+    while await tb.read("PART_MASK_ACTIVE0") != split[0]:
+        if tb.cycle - go > 6000:
+            raise TestFailure("cycle watchdog: the split did not switch within 6000 cycles")
+    switch = tb.cycle
     status = await wait_command(tb, 6000)
     assert command_result(status) == (True, False, 0), f"split: PART_STATUS {status:#x}"
     await tb.cycles(4)
     done = irq.first_after(go)
-    assert done is not None, f"no done interrupt seen for the split (irq_o rose at {irq.rises})"
-    switch = done - HOLD_AFTER_SWITCH - 4  # the drain keeps the region still for five cycles before
+    assert done is not None, f"no done interrupt after the split (irq_o rose at {irq.rises})"
     tb.config.free_mask = list(new_config.free_mask)
     monitor.config = new_config
 
@@ -200,7 +204,7 @@ async def test_cr7_switch_after_injection_watchdog_abort(dut):
     late_strays = [entry for entry in region_strays if entry[0] >= switch]
     crossings = [entry for entry in monitor.new_crossings if entry[0] >= switch]
     tb.log.info(
-        f"tail cut at {cut_cycle}, go at {go}, switch about {switch}, done at {done}; strays in the region "
+        f"tail cut at {cut_cycle}, go at {go}, switch seen at {switch}, done interrupt at {done}; strays in the region "
         f"{region_strays[:6]}; {monitor.heads} heads checked"
     )
     assert frame.record.delivered.get(dest) is not None and frame.record.delivered[dest] < switch
@@ -209,7 +213,7 @@ async def test_cr7_switch_after_injection_watchdog_abort(dut):
     assert not crossings, f"flits of worms across the new boundary after the switch: {crossings[:5]}"
     assert not late_strays, (
         f"flits of a worm from before the switch entered the region after it (cycle, level, link, vc, "
-        f"aborted tail): {late_strays[:5]}, switch about cycle {switch}"
+        f"aborted tail): {late_strays[:5]}, switch seen at cycle {switch}"
     )
 
 
