@@ -219,8 +219,8 @@ monitor are in ``dv/tests/top/partitions.py``.
        around it and the 32 pairs it cuts with the criterion refused or dropped. Parity on
        an injection link and lost credits on an ejection link, read as the exact
        ``LINK_EVENT`` bit, ``PORT_FAULT`` at ``FAULT_THRESHOLD`` and interrupt bits 6 and 8.
-       Six stage-5 labels set and cleared six times under light traffic on the exchange
-       paths, with a threshold of one: no head with the path bit set on its own source's
+       Eight stage-1 labels set and cleared six times under light traffic on the exchange
+       paths of all 32 even sources, with a threshold of one: no head with the path bit set on its own source's
        level-m link, no label, no port link event and no error copy while the labels are
        cleared. A split behind a held consumer with ``PART_TIMEOUT`` 0, aborted by
        ``PART_CMD`` bit 30: code 3, the old masks, and the egress of partition 0-15

@@ -462,23 +462,24 @@ async def test_cr10_ejection_watchdog_counted(dut):
 
 
 # LABELS CLEARED AND SET UNDER TRAFFIC
-# Stage-5 links whose primary paths start at sources 0, 2, ... and 32, 34, ...: those sources
-# send to ports 0-31 on the secondary path only while the labels are held. No two labels
-# share a box or fail the criterion.
-SWITCH_LABELS = [Label(stage=5, link=link) for link in (0, 2, 4, 6, 8, 10)]
-SWITCH_SOURCES = [label.link | high for label in SWITCH_LABELS for high in (0, 32)]
+# Stage-1 links 0, 2, ... 14: every even source sends to ports 0-15 on the secondary path
+# while the labels are held, and the even ports among 0-15 answer some of them there. No two
+# labels fail the criterion.
+SWITCH_LABELS = [Label(stage=1, link=link) for link in range(0, 16, 2)]
+SWITCH_SOURCES = list(range(0, 64, 2))
+SWITCH_DESTS = range(16)
 SWITCH_ROUNDS = 6
 SWITCH_PHASE = 250
-SWITCH_RATE = 0.08  # short packets per cycle from each labelled source, so its link is often idle
+SWITCH_RATE = 0.05  # short packets per cycle from each labelled source, so its link is often idle
 
 
 class SecondaryTraffic:
-    """Short packets between the labelled sources and ports 0-31 at random times.
+    """Short packets between the labelled sources and ports 0-15 at random times.
 
-    Data from a labelled source to 0-31 and acknowledgments from a labelled port back to
-    0-31 take the exchange path while the labels are held, so a data head or an
-    acknowledgment can be routed there in any cycle, including the one in which the labels
-    are cleared. The injection links are idle often enough for the boxes to leave.
+    Data from those sources to 0-15 and some acknowledgments back take the exchange path
+    while the labels are held, so a data head or an acknowledgment can be routed there in
+    any cycle, including the one in which the labels are cleared. The injection links are
+    idle often enough for the boxes to leave.
     """
 
     def __init__(self, tb, sources, rate):
@@ -492,9 +493,9 @@ class SecondaryTraffic:
         draw = tb.random.random
         for source in self.sources:
             if draw() < self.rate and len(tb.queues[source]) < 2:
-                tb.random_packet(source, tb.random.randrange(32), beats=tb.random.randint(1, 2))
-        for source in range(32):
-            if draw() < self.rate / 2 and len(tb.queues[source]) < 2:
+                tb.random_packet(source, tb.random.choice(SWITCH_DESTS), beats=tb.random.randint(1, 2))
+        for source in SWITCH_DESTS:
+            if draw() < self.rate and len(tb.queues[source]) < 2:
                 tb.random_packet(source, tb.random.choice(self.sources), beats=1)
 
     def stop(self):
@@ -534,12 +535,15 @@ async def test_cr11_labels_toggled_under_traffic(dut):
     # seen on its source's own level-m link has passed a box that was out of the path, and
     # stage m-1 drops it as a misroute.
     bypassed = []
+    exchanged = [0]
 
     def watch(key, value, cycle):
         if is_valid(value) and bit(value, FLIT_HEAD):
             header = head_header(value)
             if header.path and key[1] == header.source:
                 bypassed.append((cycle, header.source, header.dest, "ack" if header.ack else "data"))
+            elif header.path:
+                exchanged[0] += 1
 
     probe = Probe(tb, {(LEVEL_M, link): tb.link_flit(LEVEL_M, link) for link in range(tb.num_ports)}, watch)
     await tb.cycles(200)
@@ -563,7 +567,8 @@ async def test_cr11_labels_toggled_under_traffic(dut):
     load.stop()
     await tb.drain(limit=10000)
     probe.stop()
-    tb.log.info(f"exchange heads that passed a box out of the path: {bypassed[:8]}")
+    tb.log.info(f"{exchanged[0]} heads exchanged at stage m, and these passed a box out of the path: {bypassed[:8]}")
+    assert exchanged[0] > 0, "no head took the exchange path, so nothing was tested"
     assert not bypassed, (
         f"{len(bypassed)} heads routed to the exchange reached stage m-1 after their box left "
         f"(cycle, source, dest, kind): {bypassed[:5]}")
