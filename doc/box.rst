@@ -142,6 +142,10 @@ Data parity is checked ahead of the misroute rule, and the misroute rule ahead o
 firewall, so a flit raises at most one event. For an acknowledgment the broadcast field
 is a CRC and is read as zero by the routing and misroute logic.
 
+The box does not know which link feeds an input. The fabric assigns each event to a link,
+and the events of a stage-m box input, or of a stage m-1 input behind a bypassed stage-m
+box, are those of the port's injection link (see the fabric note).
+
 Dead links and resynchronization
 ================================
 

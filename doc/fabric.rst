@@ -70,6 +70,24 @@ goes through the same four steps. Its injection links are held, and a VC counts 
 drained only when, in addition, the box output of that VC is outside a worm and holds no
 flit. No worm is cut and nothing is resent.
 
+Such a box must also not strand a head that a port has sent, or is about to send, to the
+exchange path. A port raises ``tx_fabric_exchange_i[p]`` from the cycle after it commits
+a head with the path bit until that worm's tail has left on its link. The port sees the
+enable fall in the same cycle as the fabric, so it may have committed such a head in the
+cycle before. The fabric therefore keeps the sequencer's target at "in the path" until a
+cycle in which
+
+- the enable has been low for that cycle and the two before it, and
+- ``tx_fabric_exchange_i`` is low for both ports of the box in that cycle and the one
+  before.
+
+Only then does the hold of step 1 start, so a port with a committed exchange head is never
+held. If the flag rises again before the switch, the target returns and the sequence ends
+with nothing switched, as for any reverting target. Together with the drain condition the
+box leaves only at a worm boundary of both inputs with its input FIFOs empty. The wait has
+no bound of its own. A port that keeps the flag high keeps the box in the path, and the
+fault manager's switch bound applies.
+
 A box that leaves the path as faulty (a stage-m enable falls with
 ``fault_fabric_stagem_fault_i`` set, or a stage-0 bypass rises) is cut, because its links
 cannot drain. A fault declared while a healthy box is still draining cuts it from the
@@ -90,7 +108,16 @@ nothing switched. A faulty box that is dropped while it is still entering the pa
 through the cut sequence once it is in.
 
 ``fabric_fault_switch_done_o`` is high when every sequencer is idle and every box is in its
-target state. It is low in the cycle in which a target changes.
+target state. It is low in the cycle in which a target changes, and it compares with the
+enables and bypasses at the fabric's own inputs, not with the delayed target of a
+healthy stage-m box that waits for an exchange head.
+
+The fault state and the watchdog limit reach the fabric through one register stage in
+``uk_min``, so the fabric sees a change one cycle after the fault manager makes it. In
+that first cycle ``fabric_fault_switch_done_o`` still describes the old targets. It is
+correct from the cycle in which the fabric sees the new ones, so the fault manager must
+not trust it in the cycle right after it changes an enable or bypass. Its minimum wait of
+four cycles covers this.
 
 Dead links
 ==========
@@ -117,12 +144,13 @@ Limits
   return.
 - ``fabric_fault_switch_done_o`` is combinational from the targets, so the fault manager
   must not feed it back into a target in the same cycle.
-- A healthy stage-m box that leaves the path takes its exchange with it. A port that
-  still sends a head with the path bit set after the switch has it dropped as a misroute
-  at stage m-1, which counts against a healthy level-m link. The port must stop choosing
-  the secondary path when the enable falls, before the hold is released.
-- A box input FIFO overflow on an injection link is reported only in
-  ``fabric_csr_overflow_o``, because that link belongs to the port.
+- A healthy stage-m box waits for ``tx_fabric_exchange_i`` only for heads that a port
+  committed up to the cycle before the fabric saw the enable fall. A port that commits
+  an exchange head later, or a head that is not flagged, is dropped as a misroute at
+  stage m-1 once the box is out, and counts against the injection link.
+- A faulty stage-m box is cut whatever the flag. A head that its port has committed to
+  the exchange path and sends after the cut is dropped as a misroute at stage m-1 and
+  counts against the injection link, unless the port chooses its path again.
 
 Events
 ======
@@ -140,8 +168,47 @@ from the receiver of stage-i output link j and watchdog events from its sender.
 The overflow bit reports a flit dropped at a full box input FIFO, on the link that feeds
 that input, with the same gating as parity and misroute. Level 0 carries none, because
 the ejection link's receiver is the port. An overflow at a stage-m box input comes from
-the injection link, which belongs to the port, so it appears only in
-``fabric_csr_overflow_o``.
+the injection link and is reported with the port link events below.
+
+The box reports an event one cycle after the flit arrives, so the gating of receiver
+events uses the bypass state of the arrival cycle (registered). A receiver event is
+therefore attributed to the link the flit came in on, also across a switch.
+
+Port link events
+----------------
+
+The injection and ejection links belong to the port, so their events leave on two
+vectors of their own, registered like ``fabric_fault_event_o``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - bits
+     - reported by
+   * - ``fabric_fault_inject_event_o[p]``
+     - parity, misroute, overflow
+     - the receiver of injection link p. This is input p of stage-m box p/2 while the box
+       is in the path, and input p of stage m-1 while it is bypassed.
+   * - ``fabric_fault_eject_event_o[p]``
+     - watchdog
+     - the sender of ejection link p. This is output p of stage-0 box p/2 while the box is
+       in the path, and output p of stage 1 while it is bypassed.
+
+The other bits are always 0. The port reports the injection link's watchdog and the
+ejection link's receiver events itself. A receiver event appears two cycles after its
+flit is on the injection link, and a watchdog event two cycles after the expiry.
+
+Nothing is reported while the link is cut (the switch cycle and the abort sequence) or
+while the port is held in resync, because any flit that arrives then did not come from
+the port. A level-m link that is marked dead behind a bypassed box makes stage m-1 ignore
+the injection link, so it reports nothing either. The aborted tails that the fabric sends
+after a cut are never reported.
+
+An ejection watchdog also stays on ``fabric_fault_event_o`` as the sender's own event
+(level 0 from a stage-0 box, level 1 from stage 1 behind a bypassed stage-0 box), because
+the sender cannot tell a stopped box from a port that does not return credits. The fault
+manager counts it once against the port and once against that level's link.
 
 ``fabric_csr_firewall_o[i][b][k]`` and ``fabric_csr_overflow_o[i][b][k]`` are the
 per-input pulses of stage-i box b, registered once.
@@ -248,6 +315,12 @@ and never looks inside a box, so the box can be built as a separate Verilator bl
   a cut link.
 - A stage-m box is cut only when it was declared faulty, and a healthy one leaves only
   with no worm open on its injection links or outputs. Aborted tails come only from a cut.
+- A healthy stage-m box leaves only if ``tx_fabric_exchange_i`` of both its ports was
+  low in its decision cycle and the cycle before, and its enable low since two cycles
+  before the decision.
+- A receiver event on an injection link needs a flit at the stage-m box input or on the
+  level-m link two cycles before. The injection events never carry a watchdog and the
+  ejection events carry nothing else.
 - The acknowledgment VC of a held sender is held only together with the data VC, and a
   drained switch holds it only once the data VC is outside a worm.
 - A previous-generation head on a link, or reported by a box FIFO, is seen on
@@ -261,13 +334,15 @@ Smoke test
 ==========
 
 ``dv/unit/fabric_smoke`` builds the fabric at the shipped size of 64 ports with real boxes
-and both checkers and runs thirteen cocotb tests against Python port models (``python
-dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). ``make test``
-runs it beside the top-level tests. ``uk_box`` is a Verilator hierarchical block, so the
+and both checkers and runs fifteen cocotb tests against Python port models (``python
+dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). Test names
+given on its command line run only those tests. ``make test`` runs it beside the
+top-level tests. ``uk_box`` is a Verilator hierarchical block, so the
 224 boxes share one compiled model.
 
-Every port has a sender model that obeys credits, hold and resync, and a receiver model
-with one FIFO per VC that fails the test on an overflow or a credit returned above the
+Every port has a sender model that obeys credits, hold and resync and drives
+``tx_fabric_exchange_i`` from the worm it has committed, and a receiver model with one
+FIFO per VC that fails the test on an overflow or a credit returned above the
 depth. A packet must reach exactly the ports its tag names, whole and once. The links of a
 path come from the reference model, and every box number, mask, region and partition is
 derived from the port count. Acknowledgments are single flits, so the testbench makes each
@@ -320,6 +395,17 @@ one unique through the header fields that no box reads.
    * - ``dead_link_purge_and_return``
      - stage-2 link 0 marked dead under traffic (only packets routed over it are lost),
        then returned with its sender full and carrying traffic again
+   * - ``port_link_events``
+     - parity, misroute and overflow on injection link 4 with stage-m box 2 bypassed and
+       in the path, each reported once on ``fabric_fault_inject_event_o`` two cycles after
+       the flit and nowhere else, then the ejection watchdog of a stopped port 10 with
+       stage-0 box 5 in the path and bypassed, every watchdog limit and together with the
+       sender's own link event
+   * - ``exchange_head_around_healthy_leave``
+     - an exchange head (data or acknowledgment) through stage-m box 1, committed one to
+       three cycles before the fabric sees the enable fall and held back zero to seven
+       cycles after the commit (and by the hold), is delivered with no misroute event.
+       The waiting box holds no port, and a declared fault still cuts it at once.
 
 The tests that force a link look up its generate scope by name (``g_tap[2]``, then
 ``g_link[0]``), because Verilator names each scope of a generate loop with its index and

@@ -10,6 +10,7 @@ module uk_fabric
 
     // INJECTION AND EJECTION LINKS
     input  uk_flit_t     [NumPorts-1:0]             tx_fabric_flit_i,
+    input  logic         [NumPorts-1:0]             tx_fabric_exchange_i,  // head on exchange path
     output uk_link_rsp_t [NumPorts-1:0]             fabric_tx_rsp_o,
     output logic         [NumPorts-1:0][NumVcs-1:0] fabric_tx_hold_o,
     output logic         [NumPorts-1:0]             fabric_tx_resync_o,
@@ -34,9 +35,11 @@ module uk_fabric
     input  logic [TimerWidth-1:0]               csr_fabric_watchdog_limit_i,
 
     // EVENTS
-    output uk_link_event_t [LogPorts:0][NumPorts-1:0]      fabric_fault_event_o,
-    output logic           [LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall_o,
-    output logic           [LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow_o,
+    output uk_link_event_t [  LogPorts:0][NumPorts-1:0]      fabric_fault_event_o,
+    output uk_link_event_t [NumPorts-1:0]                    fabric_fault_inject_event_o,
+    output uk_link_event_t [NumPorts-1:0]                    fabric_fault_eject_event_o,
+    output logic           [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall_o,
+    output logic           [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow_o,
 
     // DRAIN AND MULTICAST PRESENCE
     input  logic [AddrWidth-1:0] part_fabric_region_base_i,
@@ -302,6 +305,38 @@ module uk_fabric
     end
   end
 
+  // STAGE-M LEAVE TARGET
+  // A healthy stage-m box whose enable fell stays in the path while either port has a
+  // head committed to the exchange path. The port sees the enable fall in the same cycle
+  // as the fabric and may have committed such a head in the cycle before, so its flag
+  // counts only from the second cycle after the fall. A flag that rises again before the
+  // switch makes the sequencer revert, with nothing switched.
+  logic [NumBoxes-1:0] stagem_enable_q;
+  logic [NumBoxes-1:0] stagem_enable_past_q;
+  logic [NumPorts-1:0] exchange_q;
+  logic [NumBoxes-1:0] stagem_leave_clear;
+  logic [NumBoxes-1:0] stagem_target;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stagem_enable_q      <= '1;
+      stagem_enable_past_q <= '1;
+      exchange_q           <= '1;
+    end else begin
+      stagem_enable_q      <= fault_fabric_stagem_enable_i;
+      stagem_enable_past_q <= stagem_enable_q;
+      exchange_q           <= tx_fabric_exchange_i;
+    end
+  end
+
+  for (genvar box = 0; box < NumBoxes; box++) begin : g_stagem_target
+    assign stagem_leave_clear[box] = !fault_fabric_stagem_enable_i[box] &&
+        !stagem_enable_q[box] && !stagem_enable_past_q[box] &&
+        (tx_fabric_exchange_i[2*box+:2] == '0) && (exchange_q[2*box+:2] == '0);
+    assign stagem_target[box] = fault_fabric_stagem_enable_i[box] ||
+        (stagem_in_path[box] && !fault_fabric_stagem_fault_i[box] && !stagem_leave_clear[box]);
+  end
+
   // STAGE-M MULTIPLEXERS
   for (genvar box = 0; box < NumBoxes; box++) begin : g_stagem
     logic [1:0][NumVcs-1:0] upstream_drained;
@@ -372,7 +407,7 @@ module uk_fabric
     ) u_switch (
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
-        .target_in_path_i      (fault_fabric_stagem_enable_i[box]),
+        .target_in_path_i      (stagem_target[box]),
         .target_fault_i        (fault_fabric_stagem_fault_i[box]),
         .upstream_drained_i    (upstream_drained),
         .box_quiet_i           (box_quiet),
@@ -491,15 +526,39 @@ module uk_fabric
 
   // LINK EVENTS
   // Parity, misroute and overflow come from the link's receiver and the watchdog from its
-  // sender. A box out of the path, a sender in resync and the injection link behind a
-  // bypassed stage-m box report nothing.
-  uk_link_event_t [LogPorts:0][NumPorts-1:0] link_event;
-  logic           [  NumBoxes-1:0]             stagem_path;
+  // sender. Box events are registered, so a receiver event is gated with the bypass state
+  // of the cycle in which its flit arrived. A box out of the path, a cut link and a sender
+  // in resync report nothing.
+  logic [NumBoxes-1:0] stagem_path_q;  // box in the path and connected
+  logic [NumBoxes-1:0] stagem_direct_q;  // injection link straight to stage m-1
+  logic [NumBoxes-1:0] stage0_path_q;
+  logic [NumBoxes-1:0] stage0_direct_q;  // stage-1 output straight to the port
+  logic [NumPorts-1:0] inject_resync_q;
 
-  assign stagem_path = stagem_in_path & stagem_connect;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stagem_path_q   <= '0;
+      stagem_direct_q <= '0;
+      stage0_path_q   <= '0;
+      stage0_direct_q <= '0;
+      inject_resync_q <= '1;
+    end else begin
+      stagem_path_q   <= stagem_in_path & stagem_connect;
+      stagem_direct_q <= ~stagem_in_path & stagem_connect;
+      stage0_path_q   <= stage0_in_path & stage0_connect;
+      stage0_direct_q <= ~stage0_in_path & stage0_connect;
+      inject_resync_q <= fabric_tx_resync_o;
+    end
+  end
+
+  uk_link_event_t [LogPorts:0][NumPorts-1:0] link_event;
+  uk_link_event_t [  NumPorts-1:0]           inject_event;
+  uk_link_event_t [  NumPorts-1:0]           eject_event;
 
   for (genvar label = 0; label < NumPorts; label++) begin : g_event
     localparam int unsigned Box = label / 2;
+    logic inject_via_box;
+    logic inject_direct;
 
     assign link_event[0][label] = '{
             parity: 1'b0,
@@ -511,7 +570,7 @@ module uk_fabric
     for (genvar level = 1; level < StageM; level++) begin : g_level
       logic receiver_in_path;
       if (level == 1) begin : g_stage0_receiver
-        assign receiver_in_path = stage0_in_path[Box] && stage0_connect[Box];
+        assign receiver_in_path = stage0_path_q[Box];
       end else begin : g_box_receiver
         assign receiver_in_path = 1'b1;
       end
@@ -524,22 +583,48 @@ module uk_fabric
     end
 
     assign link_event[StageM][label] = '{
-            parity: box_in_parity_error[StageM-1][label] && stagem_path[Box],
-            misroute: box_in_misroute[StageM-1][label] && stagem_path[Box],
+            parity: box_in_parity_error[StageM-1][label] && stagem_path_q[Box],
+            misroute: box_in_misroute[StageM-1][label] && stagem_path_q[Box],
             watchdog: box_out_watchdog[StageM][label] && !box_out_resync[StageM][label],
-            overflow: box_in_overflow[StageM-1][label] && stagem_path[Box]
+            overflow: box_in_overflow[StageM-1][label] && stagem_path_q[Box]
+        };
+
+    // Injection link receiver: the stage-m box, or stage m-1 behind a bypassed box
+    assign inject_via_box = stagem_path_q[Box] && !inject_resync_q[label];
+    assign inject_direct  = stagem_direct_q[Box] && !inject_resync_q[label];
+    assign inject_event[label] = '{
+            parity: (box_in_parity_error[StageM][label] && inject_via_box) ||
+                    (box_in_parity_error[StageM-1][label] && inject_direct),
+            misroute: (box_in_misroute[StageM][label] && inject_via_box) ||
+                      (box_in_misroute[StageM-1][label] && inject_direct),
+            watchdog: 1'b0,
+            overflow: (box_in_overflow[StageM][label] && inject_via_box) ||
+                      (box_in_overflow[StageM-1][label] && inject_direct)
+        };
+
+    // Ejection link sender: the stage-0 box, or stage 1 behind a bypassed box
+    assign eject_event[label] = '{
+            parity: 1'b0,
+            misroute: 1'b0,
+            watchdog: (box_out_watchdog[0][label] && stage0_path_q[Box]) ||
+                      (box_out_watchdog[1][label] && stage0_direct_q[Box]),
+            overflow: 1'b0
         };
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fabric_fault_event_o  <= '0;
-      fabric_csr_firewall_o <= '0;
-      fabric_csr_overflow_o <= '0;
+      fabric_fault_event_o        <= '0;
+      fabric_fault_inject_event_o <= '0;
+      fabric_fault_eject_event_o  <= '0;
+      fabric_csr_firewall_o       <= '0;
+      fabric_csr_overflow_o       <= '0;
     end else begin
-      fabric_fault_event_o  <= link_event;
-      fabric_csr_firewall_o <= box_firewall_drop;
-      fabric_csr_overflow_o <= box_overflow;
+      fabric_fault_event_o        <= link_event;
+      fabric_fault_inject_event_o <= inject_event;
+      fabric_fault_eject_event_o  <= eject_event;
+      fabric_csr_firewall_o       <= box_firewall_drop;
+      fabric_csr_overflow_o       <= box_overflow;
     end
   end
 

@@ -202,10 +202,17 @@ module uk_min
   end
 
   // FABRIC
+  // The port link events of the fabric are not yet merged with the port's own.
+  /* verilator lint_off UNUSEDSIGNAL */
+  uk_link_event_t [NumPorts-1:0] fabric_fault_inject_event;
+  uk_link_event_t [NumPorts-1:0] fabric_fault_eject_event;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   uk_fabric u_fabric (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_sync_n),
       .tx_fabric_flit_i          (tx_fabric_flit),
+      .tx_fabric_exchange_i      ('0),
       .fabric_tx_rsp_o           (fabric_tx_rsp),
       .fabric_tx_hold_o          (fabric_tx_hold),
       .fabric_tx_resync_o        (fabric_tx_resync),
@@ -223,6 +230,8 @@ module uk_min
       .fabric_fault_switch_done_o(fabric_fault_switch_done),
       .csr_fabric_watchdog_limit_i(csr_all_cfg.watchdog_limit),
       .fabric_fault_event_o      (fabric_fault_event),
+      .fabric_fault_inject_event_o(fabric_fault_inject_event),
+      .fabric_fault_eject_event_o(fabric_fault_eject_event),
       .fabric_csr_firewall_o     (fabric_csr_firewall),
       .fabric_csr_overflow_o     (fabric_csr_overflow),
       .part_fabric_region_base_i (part_fabric_region_base),

@@ -10,6 +10,7 @@ module uk_fabric_chk
     input logic rst_ni,
 
     input uk_flit_t     [NumPorts-1:0]               tx_fabric_flit_i,
+    input logic         [NumPorts-1:0]               tx_fabric_exchange_i,
     input uk_link_rsp_t [NumPorts-1:0]               fabric_tx_rsp_o,
     input logic         [NumPorts-1:0]               fabric_tx_resync_o,
     input logic         [NumPorts-1:0][NumVcs-1:0]   fabric_tx_hold_o,
@@ -33,7 +34,10 @@ module uk_fabric_chk
     input logic [NumVcs-1:0][$clog2(DataFifoDepth+1)-1:0] box_in_count[LogPorts+1][NumPorts],
     input logic [NumVcs-1:0][CreditWidth-1:0] box_out_credit[LogPorts+1][NumPorts],
 
+    input logic [NumBoxes-1:0]      fault_fabric_stagem_enable_i,
     input logic [NumBoxes-1:0]      fault_fabric_stagem_fault_i,
+    input uk_link_event_t [NumPorts-1:0] fabric_fault_inject_event_o,
+    input uk_link_event_t [NumPorts-1:0] fabric_fault_eject_event_o,
     input logic [NumPorts-1:0][GenWidth-1:0] fault_fabric_gen_i,
     input logic [NumPorts-1:0]      fabric_fault_stale_o,
     input logic                     box_in_stale[LogPorts+1][NumPorts],
@@ -260,6 +264,42 @@ module uk_fabric_chk
            !box_out_resync[1][port] && !resync_past_q) |-> rx_fabric_rsp_i[port].empty[vc])
       else $error("ejection link %0d vc %0d: credits home while the port holds flits", port, vc);
     end
+  end
+
+  // PORT LINK EVENTS
+  // The injection link has no sender check in the fabric and the ejection link no
+  // receiver check. A receiver event on the injection link needs a flit two cycles
+  // before, one cycle in the box and one in the output register, at the stage-m box input
+  // or on the level-m link that a bypass feeds from the injection link.
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_event
+    logic inject_flit_q;
+    logic inject_flit_past_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inject_flit_q      <= 1'b0;
+        inject_flit_past_q <= 1'b0;
+      end else begin
+        inject_flit_q      <= box_in_flit[StageM][port].valid || link_flit[StageM][port].valid;
+        inject_flit_past_q <= inject_flit_q;
+      end
+    end
+
+    a_inject_event_kind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        !fabric_fault_inject_event_o[port].watchdog)
+    else $error("watchdog reported on injection link %0d by the fabric", port);
+
+    a_inject_event_cause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        (fabric_fault_inject_event_o[port] != '0) |-> inject_flit_past_q)
+    else $error("injection link %0d event without a flit on the link", port);
+
+    a_eject_event_kind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        !fabric_fault_eject_event_o[port].parity && !fabric_fault_eject_event_o[port].misroute &&
+        !fabric_fault_eject_event_o[port].overflow)
+    else $error("receiver event reported on ejection link %0d by the fabric", port);
   end
 
   // PARTITION ISOLATION
@@ -498,6 +538,17 @@ module uk_fabric_chk
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
           stagem_leave_drained |-> ((inject_open_q[side] == '0) && (out_open_past_q == '0)))
       else $error("stage-m box %0d switched out inside a worm on port %0d", box, Port);
+
+      // The decision to leave is taken two cycles before the box is out. The exchange
+      // flag must read low then and in the cycle before, with the enable low since at
+      // least two cycles before the decision.
+      a_stagem_leave_exchange :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+          stagem_leave_drained |-> (!$past(tx_fabric_exchange_i[Port], 2) &&
+          !$past(tx_fabric_exchange_i[Port], 3) && !$past(fault_fabric_stagem_enable_i[box], 2) &&
+          !$past(fault_fabric_stagem_enable_i[box], 3) &&
+          !$past(fault_fabric_stagem_enable_i[box], 4)))
+      else $error("stage-m box %0d left while port %0d had an exchange head committed", box, Port);
 
       a_stage0_abort :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) ($rose(

@@ -28,7 +28,7 @@ SOURCES = [
 ]
 
 
-def main():
+def main(tests):
     build_dir = ROOT / "build" / "fabric_smoke"
     missing = [source for source in SOURCES if not (ROOT / source).is_file()]
     if missing:
@@ -56,6 +56,7 @@ def main():
         test_dir=Path(__file__).resolve().parent,
         build_dir=build_dir,
         results_xml=str(results),
+        testcase=tests or None,
         seed=1,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
         extra_env={"UK_FABRIC_PORTS": str(FABRIC_PORTS)},
@@ -71,4 +72,5 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    # Test names on the command line run only those tests.
+    sys.exit(main(sys.argv[1:]))

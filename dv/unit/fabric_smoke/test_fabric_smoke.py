@@ -99,13 +99,21 @@ def tap_flit(dut, level, link):
 
 # PORT MODELS
 class PortTx:
-    """Injection link sender that obeys credits, hold and resync."""
+    """Injection link sender that obeys credits, hold and resync. A worm is committed when
+    it leaves the queue, and the exchange flag is high from then until its tail is sent if
+    its head has the path bit. A test can delay the head of the next committed worm; the
+    head then still waits for credit and for the hold to fall. Raw flits go out first,
+    past credits and hold."""
 
     def __init__(self, port):
         self.port = port
         self.credits = list(DEPTH)
         self.queue = {VC_DATA: deque(), VC_ACK: deque()}
         self.worm = {VC_DATA: None, VC_ACK: None}
+        self.head_wait = {VC_DATA: 0, VC_ACK: 0}
+        self.head_delay = {}
+        self.exchange = {VC_DATA: False, VC_ACK: False}
+        self.raw = deque()
         self.resync_last = 0
         self.turn = 0
         self.flit = 0
@@ -114,7 +122,10 @@ class PortTx:
 
     def idle(self):
         return not (self.queue[VC_DATA] or self.queue[VC_ACK] or self.worm[VC_DATA]
-                    or self.worm[VC_ACK] or self.tail_request)
+                    or self.worm[VC_ACK] or self.tail_request or self.raw)
+
+    def exchange_flag(self):
+        return int(self.exchange[VC_DATA] or self.exchange[VC_ACK])
 
     def step(self, rsp, hold, resync, rng, idle_chance):
         """Takes the response seen this cycle, returns the flit for the next cycle."""
@@ -128,6 +139,9 @@ class PortTx:
                 assert self.credits[vc] <= DEPTH[vc], f"port {self.port} credit overflow"
         self.resync_last = resync
         self.flit = 0
+        if self.raw:
+            self.flit = self.raw.popleft()
+            return self.flit
         if resync or self.idle():
             return 0
         if self.tail_request and self.worm[VC_DATA] is None and self.credits[VC_DATA]:
@@ -141,15 +155,23 @@ class PortTx:
         order = (VC_DATA, VC_ACK) if self.turn == 0 else (VC_ACK, VC_DATA)
         self.turn ^= 1
         for vc in order:
-            if self.credits[vc] == 0:
-                continue
             if self.worm[vc] is None:
-                if (hold >> vc) & 1 or not self.queue[vc]:
+                if self.credits[vc] == 0 or (hold >> vc) & 1 or not self.queue[vc]:
                     continue
                 self.worm[vc] = deque(self.queue[vc].popleft())
+                self.exchange[vc] = bool((unpack_flit(self.worm[vc][0])["data"] >> 11) & 1)
+                self.head_wait[vc] = self.head_delay.pop(vc, 0)
+            if self.head_wait[vc]:
+                self.head_wait[vc] -= 1
+                continue
+            if self.credits[vc] == 0:
+                continue
+            if (self.worm[vc][0] >> HEAD_BIT) & 1 and (hold >> vc) & 1:
+                continue
             flit = self.worm[vc].popleft()
             if not self.worm[vc]:
                 self.worm[vc] = None
+                self.exchange[vc] = False
             self.credits[vc] -= 1
             self.sent_flits += 1
             self.flit = flit
@@ -235,6 +257,7 @@ class Bench:
         self.straight_only = set()
         self.flits_driven = 0
         self.rsp_driven = 0
+        self.exchange_driven = 0
 
     async def start(self, stagem_enable=0, stage0_bypass=0):
         dut = self.dut
@@ -242,6 +265,7 @@ class Bench:
         self.rsp_driven = sum(0b001100 << (RSP_BITS * p) for p in range(NUM_PORTS))
         dut.rst_ni.value = 0
         dut.tx_fabric_flit_i.value = 0
+        dut.tx_fabric_exchange_i.value = 0
         dut.rx_fabric_rsp_i.value = self.rsp_driven
         dut.part_fabric_forced_i.value = 0
         dut.fault_fabric_stagem_enable_i.value = stagem_enable
@@ -291,11 +315,13 @@ class Bench:
             flits = 0
             heads = []
             rsp_next = 0
+            exchange = 0
             for port in range(NUM_PORTS):
                 rsp = (rsp_all >> (RSP_BITS * port)) & 0x3F
                 hold = (hold_all >> (2 * port)) & 3
                 resync = (resync_all >> port) & 1
                 flit = self.tx[port].step(rsp, hold, resync, self.rng, self.idle_chance)
+                exchange |= self.tx[port].exchange_flag() << port
                 if flit:
                     flits |= flit << (FLIT_BITS * port)
                     if (flit >> HEAD_BIT) & 1:
@@ -317,6 +343,9 @@ class Bench:
             if rsp_next != self.rsp_driven:
                 dut.rx_fabric_rsp_i.value = rsp_next
                 self.rsp_driven = rsp_next
+            if exchange != self.exchange_driven:
+                dut.tx_fabric_exchange_i.value = exchange
+                self.exchange_driven = exchange
 
     def busy(self):
         return (any(not t.idle() for t in self.tx)
@@ -1127,3 +1156,203 @@ async def dead_link_purge_and_return(dut):
     assert crossing, "no traffic crossed the returned link"
     bench.check_delivery()
     assert sum(rx.aborted for rx in bench.rx) == 0, "aborted worm on a live fabric"
+
+
+# PORT LINK EVENTS
+def event_bits(value, index):
+    """(parity, misroute, watchdog, overflow) of one uk_link_event_t in a packed vector."""
+    bits = (value >> (EVENT_BITS * index)) & 0xF
+    return ((bits >> 3) & 1, (bits >> 2) & 1, (bits >> 1) & 1, bits & 1)
+
+
+EVENT_NAMES = ("parity", "misroute", "watchdog", "overflow")
+
+
+class EventMonitor:
+    """Records every set bit of the port link events and the link events of level m,
+    level 1 and level 0 as (cycle, kind, index, name)."""
+
+    def __init__(self):
+        self.events = []
+
+    def __call__(self, bench):
+        dut = bench.dut
+        inject = get_bits(dut.fabric_fault_inject_event_o)
+        eject = get_bits(dut.fabric_fault_eject_event_o)
+        links = get_bits(dut.fabric_fault_event_o)
+        if not (inject or eject or links):
+            return
+        for port in range(NUM_PORTS):
+            for kind, value, index in (("inject", inject, port), ("eject", eject, port),
+                                       ("level0", links, port),
+                                       ("level1", links, NUM_PORTS + port),
+                                       ("levelm", links, LOG_PORTS * NUM_PORTS + port)):
+                for name, bit in zip(EVENT_NAMES, event_bits(value, index)):
+                    if bit:
+                        self.events.append((bench.cycle, kind, port, name))
+        for level in range(2, LOG_PORTS):
+            for label in range(NUM_PORTS):
+                if any(event_bits(links, level * NUM_PORTS + label)):
+                    self.events.append((bench.cycle, f"level{level}", label, "any"))
+
+    def take(self):
+        events, self.events = self.events, []
+        return events
+
+
+def bad_parity_head(dest, source, tag):
+    """Single-flit data worm whose data parity bit is wrong."""
+    return make_flit(VC_DATA, 1, 1, 0, header(dest, source, tag=tag)) ^ 1
+
+
+@cocotb.test()
+async def port_link_events(dut):
+    """Receiver events of the injection links come from the stage-m box input while the
+    box is in the path and from the stage m-1 input behind a bypassed box, two cycles
+    after the flit, on fabric_fault_inject_event_o and never on the level-m link. The
+    ejection link's watchdog comes from the stage-0 box, or from stage 1 behind a bypassed
+    stage-0 box, every watchdog limit while the port holds its credits, on
+    fabric_fault_eject_event_o."""
+    bench = Bench(dut, 14)
+    await bench.start(stagem_enable=all_boxes_but(2), stage0_bypass=0)
+    monitor = EventMonitor()
+    bench.monitors.append(monitor)
+    port = 4  # stage-m box 2 when enabled
+    far = NUM_PORTS - 4
+
+    for enabled in (False, True):
+        if enabled:
+            dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
+            await bench.settle()
+            assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES
+        monitor.take()
+
+        # Parity, a bad head is dropped with its credit returned
+        pushed = sum(rx.pushed_flits for rx in bench.rx)
+        flit = bad_parity_head(far, port, tag=100 + enabled)
+        bench.tx[port].queue[VC_DATA].append([flit])
+        await bench.settle(quiet=10)
+        events = monitor.take()
+        assert [(k, p, n) for _, k, p, n in events] == [("inject", port, "parity")], (
+            f"box {'in' if enabled else 'out'}: parity events {events}")
+        sent = bench.inject_cycle[(flit >> 1) & 0xFFFFFFFF]
+        assert events[0][0] - sent == 2, f"parity event at {events[0][0]}, head at {sent}"
+
+        # Misroute: a wrong source at the stage-m input, the exchange bit behind a bypass
+        if enabled:
+            flit = make_flit(VC_DATA, 1, 1, 0, header(far, port ^ 1, tag=102))
+        else:
+            flit = make_flit(VC_DATA, 1, 1, 0, header(far, port, path=1, tag=103))
+        bench.tx[port].queue[VC_DATA].append([flit])
+        await bench.settle(quiet=10)
+        events = monitor.take()
+        assert [(k, p, n) for _, k, p, n in events] == [("inject", port, "misroute")], (
+            f"box {'in' if enabled else 'out'}: misroute events {events}")
+        assert events[0][0] - bench.inject_cycle[(flit >> 1) & 0xFFFFFFFF] == 2
+        assert sum(rx.pushed_flits for rx in bench.rx) == pushed, "dropped head reached a port"
+
+        # Overflow: the receiver's data FIFO is full behind a stopped port
+        dut.u_fabric_chk.credit_check_enable.value = 0
+        bench.pop_override = {far: 0.0}
+        words = [bench.packet(port, far, 16) for _ in range(3)]
+        await bench.run(120)
+        assert bench.tx[port].credits[VC_DATA] == 0, "injection link receiver not full"
+        monitor.take()
+        bench.tx[port].raw.append(make_flit(VC_DATA, 0, 0, 0, 0x5A5A5A5A))
+        await bench.run(6)
+        events = monitor.take()
+        assert [(k, p, n) for _, k, p, n in events] == [("inject", port, "overflow")], (
+            f"box {'in' if enabled else 'out'}: overflow events {events}")
+        bench.pop_override = {}
+        await bench.settle()
+        dut.u_fabric_chk.credit_check_enable.value = 1
+        assert all(w in bench.rx[far].packets for w in words), (
+            "worm behind the dropped flit not delivered")
+
+    # Ejection link watchdog, stage-0 box 5 in the path and then bypassed
+    limit = 16
+    dut.csr_fabric_watchdog_limit_i.value = limit
+    target = 10
+    for bypassed in (False, True):
+        if bypassed:
+            dut.fault_fabric_stage0_bypass_i.value = boxes(target // 2)
+            await bench.settle()
+            assert get_bits(dut.fabric_all_stage0_active_o) == all_boxes_but(target // 2)
+        monitor.take()
+        bench.pop_override = {target: 0.0}
+        words = bench.packet(0, target, 16)
+        await bench.run(150)
+        events = monitor.take()
+        bench.pop_override = {}
+        await bench.settle()
+        assert words in bench.rx[target].packets, "worm to the stopped port not delivered"
+        sender = "level1" if bypassed else "level0"
+        eject = [c for c, k, p, n in events if (k, p, n) == ("eject", target, "watchdog")]
+        own = [c for c, k, p, n in events if (k, p, n) == (sender, target, "watchdog")]
+        others = [e for e in events if (e[1], e[2]) not in (("eject", target), (sender, target))]
+        assert len(eject) >= 5, f"stage-0 {'bypassed' if bypassed else 'in'}: eject {events}"
+        assert all(b - a == limit for a, b in zip(eject, eject[1:])), (
+            f"watchdog events not every {limit} cycles: {eject}")
+        assert eject == own, f"eject events {eject} against sender events {own}"
+        assert not others, f"unexpected events {others}"
+    bench.check_delivery()
+
+
+# EXCHANGE HEADS AROUND A HEALTHY LEAVE
+@cocotb.test()
+async def exchange_head_around_healthy_leave(dut):
+    """A port commits a head to the exchange path of stage-m box 1 in one of the cycles up
+    to the one before the fabric sees the box's enable fall, and puts it on its link up
+    to seven cycles later, waiting for the hold like any head. The box must stay in the
+    path until that worm has passed, so every such packet is delivered and no misroute is
+    reported anywhere. A fault declared while the box waits for such a head cuts it at
+    once."""
+    bench = Bench(dut, 15)
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
+    monitor = EventMonitor()
+    bench.monitors.append(monitor)
+    dest = NUM_PORTS - 3
+    cases = 0
+    for vc in (VC_DATA, VC_ACK):
+        for early in range(3):
+            for delay in (0, 1, 2, 3, 5, 7):
+                source = 2 + (cases & 1)
+                monitor.take()
+                bench.tx[source].head_delay[vc] = delay
+                words = bench.packet(source, dest, 8, path=1, ack=(vc == VC_ACK))
+                # Committed in this cycle, so the flag is seen from the next one
+                await bench.run(1 + early)
+                fall = bench.cycle
+                dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1)
+                await bench.run(2)
+                assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES, "box left at once"
+                await bench.settle()
+                assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1), (
+                    "box 1 not out")
+                head_at = bench.inject_cycle[words[0]]
+                assert words in bench.rx[dest].packets, (
+                    f"vc {vc}, commit {early + 1} cycles before the fall, head on the link "
+                    f"{head_at - fall} cycles after it: not delivered")
+                misroutes = [e for e in monitor.take() if e[3] in ("misroute", "any")]
+                assert not misroutes, f"events {misroutes}"
+                dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
+                await bench.settle()
+                cases += 1
+    assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+    assert sum(rx.aborted for rx in bench.rx) == 0, "aborted worm"
+    bench.check_delivery()
+
+    # The box waits without holding its ports, and a declared fault cuts it
+    bench.tx[2].head_delay[VC_DATA] = 40
+    words = bench.packet(2, dest, 8, path=1)
+    await bench.run(1)
+    dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1)
+    await bench.run(20)
+    assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES, "box left with a head due"
+    assert get_bits(dut.fabric_tx_hold_o) & hold_bits((2, 3), (VC_DATA, VC_ACK)) == 0, (
+        "ports held while a committed exchange head waits")
+    assert not get_bits(dut.fabric_fault_switch_done_o), "switch reported done while waiting"
+    dut.fault_fabric_stagem_fault_i.value = boxes(1)
+    await bench.run(3)
+    assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1), (
+        "declared fault did not cut")
