@@ -412,19 +412,20 @@ The tests that force a link look up its generate scope by name (``g_tap[2]``, th
 cocotb does not reach it by indexing.
 
 We measured the bench with ``python dv/unit/fabric_smoke/run_smoke.py`` on a shared
-machine with two compile jobs.
+machine with two compile jobs. The build time is that of the first run after the RTL
+changed. A run with nothing changed skips the C++ compile and takes seconds to build.
 
 .. list-table::
    :header-rows: 1
 
    * - step
      - wall time
-   * - build (Verilator and C++)
-     - 5 min 14 s
-   * - thirteen tests
-     - 3 min 46 s
+   * - build (Verilator and C++) after a change of ``uk_fabric``
+     - 8 min 0 s
+   * - fifteen tests
+     - 2 min 38 s
    * - longest test (``zero_load_latency``)
-     - 61 s
+     - 59 s
 
 Random traffic sets its load per port, so every link carries the same mean load at any
 port count. The directed switching cases use one or two boxes of each role. The bench has no reset under traffic, and it forces only ``tap_flit``
