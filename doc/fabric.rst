@@ -315,6 +315,8 @@ and never looks inside a box, so the box can be built as a separate Verilator bl
   a cut link.
 - A stage-m box is cut only when it was declared faulty, and a healthy one leaves only
   with no worm open on its injection links or outputs. Aborted tails come only from a cut.
+- ``fabric_fault_switch_done_o`` is high only while every box is in the state that the
+  enables and bypasses at the fabric's inputs ask for in that cycle.
 - A healthy stage-m box leaves only if ``tx_fabric_exchange_i`` of both its ports was
   low in its decision cycle and the cycle before, and its enable low since two cycles
   before the decision.

@@ -35,6 +35,8 @@ module uk_fabric_chk
     input logic [NumVcs-1:0][CreditWidth-1:0] box_out_credit[LogPorts+1][NumPorts],
 
     input logic [NumBoxes-1:0]      fault_fabric_stagem_enable_i,
+    input logic [NumBoxes-1:0]      fault_fabric_stage0_bypass_i,
+    input logic                     fabric_fault_switch_done_o,
     input logic [NumBoxes-1:0]      fault_fabric_stagem_fault_i,
     input uk_link_event_t [NumPorts-1:0] fabric_fault_inject_event_o,
     input uk_link_event_t [NumPorts-1:0] fabric_fault_eject_event_o,
@@ -377,6 +379,14 @@ module uk_fabric_chk
   end
 
   // LINK SWITCHING
+  // Switch done means every box is where the fabric's own inputs ask for in that cycle.
+  // The fault manager is one register stage ahead of those inputs and relies on this.
+  a_switch_done_targets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+      fabric_fault_switch_done_o |-> ((stagem_in_path == fault_fabric_stagem_enable_i) &&
+      (stage0_in_path == ~fault_fabric_stage0_bypass_i)))
+  else $error("switch done while a box differs from its target");
+
   for (genvar box = 0; box < NumBoxes; box++) begin : g_switch
     logic [1:0][NumVcs-1:0] inject_open_q;
     logic [1:0] stagem_aborted_q;
