@@ -137,9 +137,7 @@ module uk_min
   logic [NumPorts-1:0]                       fabric_fault_stale;
   logic [NumPorts-1:0]                       tx_fault_stale;
   logic [NumPorts-1:0]                       rx_fault_stale;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumPorts-1:0]                       tx_fabric_exchange;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [LogPorts:0][NumBoxes-1:0][1:0]      fabric_csr_firewall;
   logic [LogPorts:0][NumBoxes-1:0][1:0]      fabric_csr_overflow;
 
@@ -277,17 +275,14 @@ module uk_min
   end
 
   // FABRIC
-  // The port link events of the fabric are not yet merged with the port's own.
-  /* verilator lint_off UNUSEDSIGNAL */
   uk_link_event_t [NumPorts-1:0] fabric_fault_inject_event;
   uk_link_event_t [NumPorts-1:0] fabric_fault_eject_event;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   uk_fabric u_fabric (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_sync_n),
       .tx_fabric_flit_i          (tx_fabric_flit),
-      .tx_fabric_exchange_i      ('0),
+      .tx_fabric_exchange_i      (tx_fabric_exchange),
       .fabric_tx_rsp_o           (fabric_tx_rsp),
       .fabric_tx_hold_o          (fabric_tx_hold),
       .fabric_tx_resync_o        (fabric_tx_resync),
@@ -315,6 +310,14 @@ module uk_min
       .fabric_part_mcast_present_o(fabric_part_mcast_present)
   );
 
+  // PORT LINK EVENTS
+  // The fabric reports the injection link's receiver and the ejection link's sender.
+  uk_link_event_t [NumPorts-1:0] inject_event;
+  uk_link_event_t [NumPorts-1:0] eject_event;
+
+  assign inject_event = tx_fault_event | fabric_fault_inject_event;
+  assign eject_event  = rx_fault_event | fabric_fault_eject_event;
+
   // FAULT MANAGER
   uk_fault_mgr u_fault_mgr (
       .clk_i                     (clk_i),
@@ -333,8 +336,8 @@ module uk_min
       .fault_part_abort_o        (fault_part_abort),
       .fault_part_published_o    (fault_part_published),
       .fabric_fault_event_i      (fabric_fault_event),
-      .rx_fault_event_i          (rx_fault_event),
-      .tx_fault_event_i          (tx_fault_event),
+      .rx_fault_event_i          (eject_event),
+      .tx_fault_event_i          (inject_event),
       .fabric_fault_stale_i      (fabric_fault_stale),
       .tx_fault_stale_i          (tx_fault_stale),
       .rx_fault_stale_i          (rx_fault_stale),
@@ -433,8 +436,8 @@ module uk_min
       .fabric_csr_overflow_i     (fabric_csr_overflow),
       .tx_csr_status_valid_i     (tx_tile_status_valid_o),
       .tx_csr_status_code_i      (tx_tile_status_code_o),
-      .tx_csr_event_i            (tx_fault_event),
-      .rx_csr_event_i            (rx_fault_event)
+      .tx_csr_event_i            (inject_event),
+      .rx_csr_event_i            (eject_event)
   );
 
 endmodule
