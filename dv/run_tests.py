@@ -18,6 +18,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 TEST_DIR = ROOT / "dv" / "tests" / "top"
 MODEL_DIR = ROOT / "dv" / "model"
 BUILD_DIR = ROOT / "build" / "top"
+COVERAGE_BUILD_DIR = ROOT / "build" / "top_cov"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 CONTROL_FILE = TEST_DIR / "uk_min_tb.vlt"
 TOP = "uk_min"
@@ -33,16 +34,9 @@ TEST_JOBS = int(os.environ.get("UK_TEST_JOBS", CORES))
 # seven times faster. Constructors and initial values run once, so they stay at -O0.
 MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
-# Unit testbenches of the hardest units and the designers' unit tests, run by make test
+# Unit testbenches and the reference model's own tests, run by make test
 UNIT_RUNNERS = [
     ("unit_tests", [sys.executable, "dv/unit/run_units.py"]),
-    ("box_smoke", [sys.executable, "dv/unit/box_smoke/run_smoke.py"]),
-    ("ni_tx_smoke", [sys.executable, "dv/unit/ni_tx_smoke/run_smoke.py"]),
-    ("fabric_smoke", [sys.executable, "dv/unit/fabric_smoke/run_smoke.py"]),
-    ("ctrl_smoke", [sys.executable, "dv/unit/ctrl_smoke/run.py", "64"]),
-    ("part_smoke", [sys.executable, "dv/unit/part_smoke/run_smoke.py"]),
-    ("fault_smoke", [sys.executable, "dv/unit/fault_smoke/run_smoke.py"]),
-    ("ni_rx_smoke", ["make", "--no-print-directory", "-C", "dv/unit/ni_rx_smoke"]),
     ("model_tests", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]),
 ]
 
@@ -127,7 +121,10 @@ def main():
     parser.add_argument("--only", action="append", default=[],
                         help="a test module (test_traffic) or test (test_traffic.test_self_addressed)")
     parser.add_argument("--no-build", action="store_true", help="reuse build/top as it is")
+    parser.add_argument("--coverage", action="store_true",
+                        help="line, branch and cover-point coverage, built in build/top_cov")
     args = parser.parse_args()
+    build_dir = COVERAGE_BUILD_DIR if args.coverage else BUILD_DIR
 
     selected = {}
     for module in test_modules():
@@ -148,6 +145,8 @@ def main():
     if not args.only:
         (ROOT / "build").mkdir(exist_ok=True)
         for name, command in UNIT_RUNNERS:
+            if args.coverage and name == "unit_tests":
+                command = command + ["--coverage"]
             log = open(ROOT / "build" / f"{name}.log", "w")
             unit_runs.append((name, log, subprocess.Popen(command, cwd=ROOT, stdout=log,
                                                           stderr=subprocess.STDOUT)))
@@ -158,10 +157,12 @@ def main():
     if not args.no_build:
         try:
             runner.build(
-                sources=[cocotb_runner.VerilatorControlFile(CONTROL_FILE)] + design_sources(),
+                sources=[cocotb_runner.VerilatorControlFile(CONTROL_FILE)]
+                + ([cocotb_runner.VerilatorControlFile(verilator_hier.COVERAGE_EXCLUSIONS)]
+                   if args.coverage else []) + design_sources(),
                 hdl_toplevel=TOP,
-                build_dir=BUILD_DIR,
-                build_args=VERILATOR_ARGS,
+                build_dir=build_dir,
+                build_args=VERILATOR_ARGS + (verilator_hier.COVERAGE_ARGS if args.coverage else []),
                 timescale=("1ns", "1ps"),
             )
         except Exception as failure:  # noqa: BLE001
@@ -180,22 +181,24 @@ def main():
     def run_module(module, names):
         """One simulator process per test module, all on the shared build."""
         module_started = time.monotonic()
-        module_dir = BUILD_DIR / module
+        module_dir = build_dir / module
         module_dir.mkdir(parents=True, exist_ok=True)
         results_xml = module_dir / "results.xml"
         if results_xml.exists():
             results_xml.unlink()
+        (module_dir / "coverage.dat").unlink(missing_ok=True)
         try:
             TopRunner().test(
                 test_module=module,
                 hdl_toplevel=TOP,
                 hdl_toplevel_lang="verilog",
-                build_dir=BUILD_DIR,
+                build_dir=build_dir,
                 test_dir=module_dir,
                 results_xml=str(results_xml),
                 testcase=names if args.only else None,
                 seed=SIM_SEED,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}"],
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SIM_SEED}",
+                          f"+verilator+coverage+file+{module_dir / 'coverage.dat'}"],
                 log_file=module_dir / "sim.log",
             )
         except Exception as failure:  # noqa: BLE001

@@ -1,5 +1,6 @@
 """cocotb Verilator runner for builds that compile the repeated units as hierarchical blocks."""
 
+import pathlib
 import sys
 
 import cocotb_tools.runner as cocotb_runner
@@ -12,6 +13,12 @@ ARGUMENTS = [
     # through several blocks look like loops that the flat model does not have.
     "-Wno-UNOPTFLAT",
 ]
+
+
+# Coverage builds count lines, branches and cover points. The exclusions are a Verilator
+# control file, one line each with its reason.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "+define+UK_COVERAGE"]
+COVERAGE_EXCLUSIONS = pathlib.Path(__file__).resolve().parent / "coverage" / "exclusions.vlt"
 
 
 class HierarchicalVerilator(cocotb_runner.Verilator):

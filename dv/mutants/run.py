@@ -20,14 +20,15 @@ WORK = ROOT / "build" / "mutants"
 WAIVED = pathlib.Path(__file__).with_name("waived.tsv")
 
 
+# Smoke rows name the unit; each is a bench of the unit runner.
 SMOKE = {
-    "box": [sys.executable, "dv/unit/box_smoke/run_smoke.py"],
-    "ni_tx": [sys.executable, "dv/unit/ni_tx_smoke/run_smoke.py"],
-    "fabric": [sys.executable, "dv/unit/fabric_smoke/run_smoke.py"],
-    "ctrl": [sys.executable, "dv/unit/ctrl_smoke/run.py", "64"],
-    "ni_rx": ["make", "--no-print-directory", "-C", "dv/unit/ni_rx_smoke"],
-    "fault": [sys.executable, "dv/unit/fault_smoke/run_smoke.py"],
-    "part": [sys.executable, "dv/unit/part_smoke/run_smoke.py"],
+    "box": "box_smoke",
+    "ni_tx": "ni_tx_smoke",
+    "fabric": "fabric_smoke",
+    "ctrl": "ctrl_smoke",
+    "ni_rx": "ni_rx_smoke",
+    "fault": "fault_smoke",
+    "part": "part_smoke",
 }
 
 
@@ -36,7 +37,7 @@ def command_for(test):
     if kind == "unit":
         return [sys.executable, "dv/unit/run_units.py", name]
     if kind == "smoke":
-        return SMOKE[name]
+        return [sys.executable, "dv/unit/run_units.py", SMOKE[name]]
     return [sys.executable, "dv/run_tests.py", "--only", name]
 
 
