@@ -19,7 +19,7 @@ endif
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 
-.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units model mutants mutants-draw synth clean
+.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units coverage model mutants mutants-draw synth clean
 
 all: lint elab test
 
@@ -68,11 +68,22 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net at $(ELAB_PORTS) ports"
 
 # SIMULATION
+# The test build is instrumented for coverage, so one build serves make test and make
+# coverage (costs in doc/verification.rst).
 test:
-	$(PYTHON) dv/run_tests.py
+	$(PYTHON) dv/run_tests.py --coverage
 
 test-units:
 	$(PYTHON) dv/unit/run_units.py
+
+# COVERAGE
+# Runs the suite with coverage, then merges and checks the data. COVERAGE_REUSE=1 takes
+# the data of the make test just run instead.
+coverage:
+	@status=0; \
+	if [ -z "$(COVERAGE_REUSE)" ]; then $(PYTHON) dv/run_tests.py --coverage || status=1; fi; \
+	$(PYTHON) dv/coverage/report.py || status=1; \
+	exit $$status
 
 # OUTSIDE CI
 model:

@@ -273,20 +273,99 @@ figures.
 The registered egress of the receiver added one cycle to both latencies, which now sit on
 their targets.
 
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of ``rtl/`` with Verilator
+(``--coverage-line``) and counts the cover points of the test plan
+(``--coverage-user``). The data come from every top-level test at NumPorts = 64 and from
+every unit bench. The targets are the requirements' figures: 90% of the lines and 90% of
+the branches of the block, and every cover point reached.
+
+The model that ``make test`` builds is already instrumented, so one build serves both
+targets, and CI runs ``make coverage COVERAGE_REUSE=1`` to merge and check the data of
+the ``make test`` it has just run. ``make coverage`` alone runs the whole suite with
+coverage first. ``dv/coverage/report.py`` merges the data, prints the figures per file
+and per unit, lists every point never reached in ``build/coverage/missed.txt`` and closes
+with ``N passed, N failed`` (two targets and one line per cover point).
+
+Merging
+-------
+
+Each simulator process writes one database (``coverage.dat`` in its test folder).
+Verilator folds the counts of every instance of a module into one point per source
+position, so the 224 boxes and the 64 pairs of network interfaces give one set of points
+each, and a hierarchical block, compiled once, folds the same way. Per-instance data is
+not kept. A parameterized module comes out once per parameter set
+(``uk_fault_mgr_count`` at two widths), so the report merges the files with
+``verilator_coverage --write`` and then sums the points by file, line, column and kind.
+A line or branch counts as reached when any instance under any parameter set ran it.
+
+Random initial values run every block once before the first reset, and those counts
+would stand for branches that no test reaches. ``dv/sva/uk_cov_start.sv`` is bound into
+the top and into each unit and clears the counts of the whole model at the first clock
+edge seen in reset (only in coverage builds, define ``UK_COVERAGE``).
+
+Exclusions
+----------
+
+Exclusions are lines of the Verilator control file ``dv/coverage/exclusions.vlt``, each
+with its reason on the line above. Only code that cannot run may be excluded. The file
+holds none at present.
+
 Cover points
-============
+------------
 
-The testbench counts these and logs the counts at the end of each test. They are not yet
-merged across tests or checked against a minimum.
+The cover points are ``cover property`` statements in bound modules of their own
+(``dv/sva/*_cov.sv``, listed in ``dv/sva/sva.f``), so they are counted by Verilator and
+read from the merged database. A cover point that is missing from the database or has
+no hit fails ``make coverage``.
 
-* Every status code that can occur without a retransmission fault (1, 2 and 3).
-* Multicast member sets of 2, 4, 8, 16, 32 and 64 ports.
-* Unicast packets on the primary and on the secondary path.
-* Egress back-pressure on a valid beat, and ingress gaps inside a packet.
-* A reset with packets open at the ports.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-Two more are reached by construction and not counted: an access in the first cycle after
-reset, and partitions of every size from 2 to 32 at once.
+   * - cover point
+     - reached when
+   * - ``uk_min_cov.c_stage0_fault_delivery``
+     - a packet ends at a port whose stage-0 box is bypassed
+   * - ``uk_fabric_cov.c_fault_cuts_worm``
+     - a link is declared dead while a data worm is open on it
+   * - ``uk_ni_tx_cov.c_mcast_branch_behind_fault``
+     - a launched multicast tree leaves a member to a unicast copy on its own path
+       while a label is published
+   * - ``uk_min_cov.c_ack_across_fault``
+     - an acknowledgment leaves on the secondary path while a label is published
+   * - ``uk_min_cov.c_criterion_fail_refusal``
+     - a packet is refused with code 2 while ``CRITERION_FAIL`` is not zero
+   * - ``uk_min_cov.c_part_done``, ``c_part_error_region``, ``c_part_error_timeout``,
+       ``c_part_error_abort``
+     - a partition command ends done, or with error code 1, 2 or 3
+   * - ``uk_min_cov.c_reset_in_traffic``, ``c_reset_in_command``,
+       ``c_reset_in_recovery``, ``c_reset_packets_open``
+     - reset is asserted with ingress valid or packets outstanding, with a partition
+       command busy, with a label published and packets outstanding, and with a packet
+       open at an ingress or egress port
+   * - ``uk_min_cov.c_status_outside``, ``c_status_unreachable``,
+       ``c_status_overlength``, ``c_status_retry_limit``
+     - a status report with code 1, 2, 3 and 4
+   * - ``uk_fault_mgr_cov.c_ninth_label``
+     - a label arrives while the table holds eight
+   * - ``uk_box_cov.c_straight_data``, ``c_straight_ack``, ``c_exchange_data``,
+       ``c_exchange_ack``, ``c_upper_bcast_data``, ``c_lower_bcast_data``
+     - a box sends on a VC in the straight, exchange, upper broadcast or lower broadcast
+       state
+   * - ``uk_min_cov.c_mcast_2_members`` to ``c_mcast_64_members``
+     - a multicast enters with a member set of 2, 4, 8, 16, 32 or 64 ports
+   * - ``uk_min_cov.c_unicast_primary``, ``c_unicast_secondary``
+     - a unicast head leaves its tx on the primary or the secondary path
+   * - ``uk_min_cov.c_egress_backpressure``, ``c_ingress_gap``
+     - egress ``tready`` low on a valid beat, and ingress ``tvalid`` low inside a packet
+
+Acknowledgments are single-flit unicasts and never take a broadcast state, so the
+acknowledgment VC has no broadcast cover point. Two cases are reached by construction and
+not counted: an access in the first cycle after reset, and partitions of every size from
+2 to 32 at once.
 
 Not covered yet
 ===============

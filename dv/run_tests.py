@@ -157,9 +157,7 @@ def main():
     if not args.no_build:
         try:
             runner.build(
-                sources=[cocotb_runner.VerilatorControlFile(CONTROL_FILE)]
-                + ([cocotb_runner.VerilatorControlFile(verilator_hier.COVERAGE_EXCLUSIONS)]
-                   if args.coverage else []) + design_sources(),
+                sources=[cocotb_runner.VerilatorControlFile(CONTROL_FILE)] + design_sources(),
                 hdl_toplevel=TOP,
                 build_dir=build_dir,
                 build_args=VERILATOR_ARGS + (verilator_hier.COVERAGE_ARGS if args.coverage else []),

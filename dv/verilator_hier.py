@@ -1,6 +1,5 @@
 """cocotb Verilator runner for builds that compile the repeated units as hierarchical blocks."""
 
-import pathlib
 import sys
 
 import cocotb_tools.runner as cocotb_runner
@@ -15,10 +14,8 @@ ARGUMENTS = [
 ]
 
 
-# Coverage builds count lines, branches and cover points. The exclusions are a Verilator
-# control file, one line each with its reason.
+# Coverage builds count lines, branches and cover points.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "+define+UK_COVERAGE"]
-COVERAGE_EXCLUSIONS = pathlib.Path(__file__).resolve().parent / "coverage" / "exclusions.vlt"
 
 
 class HierarchicalVerilator(cocotb_runner.Verilator):

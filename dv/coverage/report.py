@@ -14,6 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 OUT = ROOT / "build" / "coverage"
+EXCLUSIONS = Path(__file__).resolve().with_name("exclusions.tsv")
 TARGET = 90.0  # percent of lines and of branches, for the block
 
 # Units of the block, by module name prefix; the rest are shared pieces
@@ -40,6 +41,32 @@ def read_points(merged):
     return points
 
 
+def exclusions():
+    """{(file, line): reason}. Each row names a file, the exact text of one line and why
+    that line cannot run; a row whose text is gone or not unique fails. Where the text
+    is not unique, the row gives the lines that follow it too, joined by a literal \\n."""
+    excluded = {}
+    errors = []
+    rows = [row for row in EXCLUSIONS.read_text().splitlines()[1:] if row.strip()]
+    for row in rows:
+        fields = row.split("\t")
+        if len(fields) != 3 or not fields[2].strip():
+            errors.append(f"exclusion row without file, text and reason: {row!r}")
+            continue
+        name, text, reason = fields
+        lines = [line.strip() for line in (ROOT / "rtl" / name).read_text().splitlines()] \
+            if (ROOT / "rtl" / name).is_file() else []
+        # A text that is not unique names the lines after it too, joined by "\n".
+        wanted = [part.strip() for part in text.split("\\n")]
+        found = [number for number in range(1, len(lines) + 1)
+                 if lines[number - 1:number - 1 + len(wanted)] == wanted]
+        if len(found) != 1:
+            errors.append(f"exclusion {name}: {text.strip()!r} found {len(found)} times")
+            continue
+        excluded[(name, found[0])] = reason
+    return excluded, errors
+
+
 def expected_points():
     """Cover points named in the cover modules, by module."""
     expected = []
@@ -64,14 +91,26 @@ def main():
     merged = OUT / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files],
                    check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(OUT / "annotated"), str(merged)],
-                   check=True, capture_output=True)
     points = read_points(merged)
     print(f"{len(files)} coverage files merged by source line into {merged.relative_to(ROOT)}")
 
+    # EXCLUSIONS
+    passed = failed = 0
+    excluded, errors = exclusions()
+    for error in errors:
+        print(f"FAIL   {error}")
+        failed += 1
+    for (name, line, _, kind, comment), count in sorted(points.items()):
+        if (name, line) in excluded and kind in ("line", "branch") and count:
+            print(f"FAIL   excluded {name}:{line} {kind} {comment} ran {count} times")
+            failed += 1
+    print(f"{len(excluded)} lines excluded ({EXCLUSIONS.relative_to(ROOT)})")
+
     # LINES AND BRANCHES
     files_figures = {}
-    for (name, _, _, kind, _), count in points.items():
+    for (name, line, _, kind, _), count in points.items():
+        if (name, line) in excluded:
+            continue
         if kind in ("line", "branch") and (ROOT / "rtl" / name).is_file():
             hit, total = files_figures.setdefault(Path(name).stem, {}).get(kind, (0, 0))
             files_figures[Path(name).stem][kind] = (hit + (count > 0), total + 1)
@@ -86,6 +125,11 @@ def main():
         branch = files_figures[module].get("branch", (0, 0))
         print(f"  {module:28} line {percent(*line):5.1f}% ({line[0]}/{line[1]})  "
               f"branch {percent(*branch):5.1f}% ({branch[0]}/{branch[1]})")
+    missed = sorted(f"{name}:{line} {kind} {comment}" for (name, line, _, kind, comment), count
+                    in points.items() if kind in ("line", "branch") and not count
+                    and (ROOT / "rtl" / name).is_file() and (name, line) not in excluded)
+    (OUT / "missed.txt").write_text("".join(f"{entry}\n" for entry in missed))
+    print(f"  {len(missed)} points never reached, listed in {(OUT / 'missed.txt').relative_to(ROOT)}")
     without = sorted(path.stem for path in (ROOT / "rtl").glob("*.sv") if path.stem not in files_figures)
     print(f"  files with no line or branch point: {', '.join(without) or 'none'}")
     print(f"\n{'unit':14} {'line':>20} {'branch':>20}")
@@ -100,7 +144,6 @@ def main():
             block[kind][1] += total
             cells.append(f"{percent(hit, total):5.1f}% ({hit}/{total})")
         print(f"{group:14} {cells[0]:>20} {cells[1]:>20}")
-    passed = failed = 0
     for kind in ("line", "branch"):
         hit, total = block[kind]
         figure = percent(hit, total)

@@ -144,7 +144,6 @@ def build(name, coverage):
     arguments = list(spec["build_args"])
     if coverage:
         arguments += verilator_hier.COVERAGE_ARGS
-        sources = [cocotb_runner.VerilatorControlFile(verilator_hier.COVERAGE_EXCLUSIONS)] + sources
     if spec["control"]:
         sources = [cocotb_runner.VerilatorControlFile(ROOT / spec["control"])] + sources
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_THREADS
