@@ -289,6 +289,33 @@ coverage first. ``dv/coverage/report.py`` merges the data, prints the figures pe
 and per unit, lists every point never reached in ``build/coverage/missed.txt`` and closes
 with ``N passed, N failed`` (two targets and one line per cover point).
 
+Cost of instrumentation
+-----------------------
+
+We measured both builds and a few test modules on each, on the shared 8-core machine
+under a load of 13 to 17, so CPU time is the figure to compare. Each build ran with two
+jobs and includes one short test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measured with
+     - without coverage
+     - with coverage
+   * - ``dv/run_tests.py --only test_perf.test_zero_load_latency`` (build)
+     - 652 s CPU (1,020 s wall)
+     - 867 s CPU (645 s wall)
+   * - ``test_perf``, ``test_traffic`` and ``test_reset``, three at once, ``--no-build``
+     - 52.8 s CPU
+     - 80.8 s CPU
+   * - every top-level test, three at once, ``--coverage --no-build``
+     -
+     - 625 s CPU (342 s wall)
+
+Instrumentation costs about a third more build time and half again the simulation time.
+A second, uninstrumented build beside it would cost a whole build and a second run of
+the suite, so ``make test`` uses the instrumented build.
+
 Merging
 -------
 
@@ -309,9 +336,14 @@ edge seen in reset (only in coverage builds, define ``UK_COVERAGE``).
 Exclusions
 ----------
 
-Exclusions are lines of the Verilator control file ``dv/coverage/exclusions.vlt``, each
-with its reason on the line above. Only code that cannot run may be excluded. The file
-holds none at present.
+Every exclusion is a row of ``dv/coverage/exclusions.tsv``: the file, the exact text of
+the excluded line (with the lines after it where that text is not unique) and the reason.
+Rows name text and not line numbers, so they stay on their lines while the RTL is
+edited. A row whose text is gone or found twice fails ``make coverage``, and so does an
+excluded line that ran. Only code that cannot run is excluded. The file holds seven
+rows: the default arms of five state cases, whose registers are reset and loaded only
+with named states, and the constant function ``box_label`` of ``uk_fabric``, which runs
+during elaboration only.
 
 Cover points
 ------------
@@ -366,6 +398,63 @@ Acknowledgments are single-flit unicasts and never take a broadcast state, so th
 acknowledgment VC has no broadcast cover point. Two cases are reached by construction and
 not counted: an access in the first cycle after reset, and partitions of every size from
 2 to 32 at once.
+
+Results
+-------
+
+Measured with ``dv/run_tests.py --coverage`` (every top-level test, three at once) and
+``dv/unit/run_units.py --coverage`` (every unit bench), then ``dv/coverage/report.py``,
+which is what ``make test`` and ``make coverage COVERAGE_REUSE=1`` run. Every top-level
+test and every unit test passed in that run. A unit's figure counts the files named after
+it (``uk_box*`` and so on); ``uk_fifo``, ``uk_rr_arb``, ``uk_ram_2p``, ``uk_reset_sync``,
+``uk_pkg`` and ``uk_min`` are shared.
+
+.. list-table:: Coverage of ``rtl/`` (``make coverage``)
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - ``uk_box``
+     - 97.5% (79/81)
+     - 100.0% (94/94)
+   * - ``uk_ni_tx``
+     - 98.6% (146/148)
+     - 97.3% (284/292)
+   * - ``uk_ni_rx``
+     - 95.7% (45/47)
+     - 97.4% (76/78)
+   * - ``uk_fabric``
+     - 95.6% (43/45)
+     - 100.0% (56/56)
+   * - ``uk_fault_mgr``
+     - 96.9% (127/131)
+     - 94.6% (123/130)
+   * - ``uk_part_ctl``
+     - 100.0% (59/59)
+     - 98.0% (49/50)
+   * - ``uk_csr``
+     - 98.2% (161/164)
+     - 98.9% (89/90)
+   * - shared
+     - 100.0% (16/16)
+     - 100.0% (30/30)
+   * - block (target 90%)
+     - 97.8% (676/691)
+     - 97.7% (801/820)
+
+All 34 cover points were reached. The ninth label is reached only in the fault manager's
+bench (``fault_smoke``), and the others at the top level. Verilator counts a line as a
+statement block, so the line figures count blocks.
+
+Of the 34 points never reached, some are lines that every test runs: the loop bodies at
+``uk_box.sv`` lines 279 and 281, ``uk_ni_rx.sv`` line 445, the function ``subcube_or`` of
+``uk_fault_mgr`` and the case arms of the function ``is_read_only`` of ``uk_csr``.
+Verilator reports them with a count of zero. We did not find out why, and they stay
+counted as missed. The rest are branches no test takes yet, among them a switch of
+``uk_fabric_switch`` that returns to its old path while it holds a VC, the criterion's
+box-label arms at lines 88 and 91, and several ``else`` arms of ``uk_ni_tx_send``. The
+full list is written to ``build/coverage/missed.txt``.
 
 Not covered yet
 ===============
