@@ -4,10 +4,10 @@ module uk_box_cov
 #(
     localparam int unsigned NumSides = 2
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic [NumSides-1:0][NumVcs-1:0]        flit_sent,
-    input logic [NumSides-1:0][NumVcs-1:0]        candidate_source
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic [NumSides-1:0][NumVcs-1:0] flit_sent,
+    input logic [NumSides-1:0][NumVcs-1:0] candidate_source
 );
 
   // Start-up values before the first reset are no state of the design, so nothing is
@@ -49,14 +49,18 @@ module uk_box_cov
 
   // Acknowledgments are single-flit unicasts, so the acknowledgment VC has no broadcast
   // state.
-  c_straight_data: cover property (@(posedge clk_i) disable iff (in_reset) straight[VcData]);
-  c_straight_ack: cover property (@(posedge clk_i) disable iff (in_reset) straight[VcAck]);
-  c_exchange_data: cover property (@(posedge clk_i) disable iff (in_reset) exchange[VcData]);
-  c_exchange_ack: cover property (@(posedge clk_i) disable iff (in_reset) exchange[VcAck]);
-  c_upper_bcast_data: cover property (@(posedge clk_i) disable iff (in_reset)
-      upper_bcast[VcData]);
-  c_lower_bcast_data: cover property (@(posedge clk_i) disable iff (in_reset)
-      lower_bcast[VcData]);
+  c_straight_data :
+  cover property (@(posedge clk_i) disable iff (in_reset) straight[VcData]);
+  c_straight_ack :
+  cover property (@(posedge clk_i) disable iff (in_reset) straight[VcAck]);
+  c_exchange_data :
+  cover property (@(posedge clk_i) disable iff (in_reset) exchange[VcData]);
+  c_exchange_ack :
+  cover property (@(posedge clk_i) disable iff (in_reset) exchange[VcAck]);
+  c_upper_bcast_data :
+  cover property (@(posedge clk_i) disable iff (in_reset) upper_bcast[VcData]);
+  c_lower_bcast_data :
+  cover property (@(posedge clk_i) disable iff (in_reset) lower_bcast[VcData]);
 
 endmodule
 

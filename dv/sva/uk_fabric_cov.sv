@@ -4,10 +4,10 @@ module uk_fabric_cov
 #(
     localparam int unsigned LogPorts = $clog2(NumPorts)
 ) (
-    input logic                    clk_i,
-    input logic                    rst_ni,
+    input logic                            clk_i,
+    input logic                            rst_ni,
     input logic [LogPorts:0][NumPorts-1:0] fault_fabric_dead_i,
-    input logic [NumVcs-1:0]       box_out_worm_open[LogPorts+1][NumPorts]
+    input logic [NumVcs-1:0]               box_out_worm_open  [LogPorts+1][NumPorts]
 );
 
   // Start-up values before the first reset are no state of the design, so nothing is
@@ -48,7 +48,8 @@ module uk_fabric_cov
     end
   end
 
-  c_fault_cuts_worm: cover property (@(posedge clk_i) disable iff (in_reset) cut);
+  c_fault_cuts_worm :
+  cover property (@(posedge clk_i) disable iff (in_reset) cut);
 
 endmodule
 

@@ -19,7 +19,8 @@ module uk_fault_mgr_cov (
 
   assign in_reset = !rst_ni || !reset_seen;
 
-  c_ninth_label: cover property (@(posedge clk_i) disable iff (in_reset) fault_csr_overflow_o);
+  c_ninth_label :
+  cover property (@(posedge clk_i) disable iff (in_reset) fault_csr_overflow_o);
 
 endmodule
 

@@ -7,26 +7,26 @@ module uk_min_cov
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [NumPorts-1:0]                       tile_tx_tvalid_i,
-    input logic [NumPorts-1:0]                       tx_tile_tready_o,
-    input logic [NumPorts-1:0]                       tile_tx_tlast_i,
-    input logic [NumPorts-1:0][AddrWidth-1:0]        tile_tx_tuser_i,
-    input logic [NumPorts-1:0]                       tx_tile_status_valid_o,
-    input logic [NumPorts-1:0][StatusCodeWidth-1:0]  tx_tile_status_code_o,
-    input logic [NumPorts-1:0]                       rx_tile_tvalid_o,
-    input logic [NumPorts-1:0]                       tile_rx_tready_i,
-    input logic [NumPorts-1:0]                       rx_tile_tlast_o,
+    input logic [NumPorts-1:0]                      tile_tx_tvalid_i,
+    input logic [NumPorts-1:0]                      tx_tile_tready_o,
+    input logic [NumPorts-1:0]                      tile_tx_tlast_i,
+    input logic [NumPorts-1:0][      AddrWidth-1:0] tile_tx_tuser_i,
+    input logic [NumPorts-1:0]                      tx_tile_status_valid_o,
+    input logic [NumPorts-1:0][StatusCodeWidth-1:0] tx_tile_status_code_o,
+    input logic [NumPorts-1:0]                      rx_tile_tvalid_o,
+    input logic [NumPorts-1:0]                      tile_rx_tready_i,
+    input logic [NumPorts-1:0]                      rx_tile_tlast_o,
 
-    input uk_flit_t  [NumPorts-1:0]                       tx_fabric_flit,
-    input logic      [NumPorts-1:0][AddrWidth-1:0]        part_all_free_mask,
-    input logic                                           part_csr_busy,
-    input logic                                           part_csr_done,
-    input logic                                           part_csr_error,
-    input logic      [1:0]                                part_csr_error_code,
-    input logic      [NumPorts-1:0]                       tx_part_idle,
-    input uk_label_t [NumLabels-1:0]                      fault_all_labels,
-    input logic      [NumBoxes-1:0]                       fault_all_stage0_bypass,
-    input logic      [NumLabels*(NumLabels-1)/2-1:0]      fault_csr_criterion_fail
+    input uk_flit_t  [                 NumPorts-1:0]                tx_fabric_flit,
+    input logic      [                 NumPorts-1:0][AddrWidth-1:0] part_all_free_mask,
+    input logic                                                     part_csr_busy,
+    input logic                                                     part_csr_done,
+    input logic                                                     part_csr_error,
+    input logic      [                          1:0]                part_csr_error_code,
+    input logic      [                 NumPorts-1:0]                tx_part_idle,
+    input uk_label_t [                NumLabels-1:0]                fault_all_labels,
+    input logic      [                 NumBoxes-1:0]                fault_all_stage0_bypass,
+    input logic      [NumLabels*(NumLabels-1)/2-1:0]                fault_csr_criterion_fail
 );
 
   // Start-up values before the first reset are no state of the design, so nothing is
@@ -87,7 +87,7 @@ module uk_min_cov
     mcast_size_seen = '0;
     for (int port = 0; port < NumPorts; port++) begin
       if (ingress_fire[port] && !ingress_open_q[port] && (tile_tx_tuser_i[port] != '0)) begin
-        mcast_size_seen[$countones(tile_tx_tuser_i[port] & part_all_free_mask[port])] = 1'b1;
+        mcast_size_seen[$countones(tile_tx_tuser_i[port]&part_all_free_mask[port])] = 1'b1;
       end
     end
   end
@@ -123,59 +123,74 @@ module uk_min_cov
   assign traffic = (|tile_tx_tvalid_i) || !(&tx_part_idle);
 
   // CORNER CASES
-  c_stage0_fault_delivery: cover property (@(posedge clk_i) disable iff (in_reset)
+  c_stage0_fault_delivery :
+  cover property (@(posedge clk_i) disable iff (in_reset)
       |(egress_fire & rx_tile_tlast_o & behind_bypass));
-  c_ack_across_fault: cover property (@(posedge clk_i) disable iff (in_reset)
-      label_held && ack_secondary);
-  c_criterion_fail_refusal: cover property (@(posedge clk_i) disable iff (in_reset)
+  c_ack_across_fault :
+  cover property (@(posedge clk_i) disable iff (in_reset) label_held && ack_secondary);
+  c_criterion_fail_refusal :
+  cover property (@(posedge clk_i) disable iff (in_reset)
       (|fault_csr_criterion_fail) && status_seen[STATUS_UNREACHABLE]);
 
   // PARTITION COMMAND OUTCOMES
-  c_part_done: cover property (@(posedge clk_i) disable iff (in_reset)
-      part_csr_done && !part_csr_error);
-  c_part_error_region: cover property (@(posedge clk_i) disable iff (in_reset)
+  c_part_done :
+  cover property (@(posedge clk_i) disable iff (in_reset) part_csr_done && !part_csr_error);
+  c_part_error_region :
+  cover property (@(posedge clk_i) disable iff (in_reset)
       part_csr_error && part_csr_error_code == 2'd1);
-  c_part_error_timeout: cover property (@(posedge clk_i) disable iff (in_reset)
+  c_part_error_timeout :
+  cover property (@(posedge clk_i) disable iff (in_reset)
       part_csr_error && part_csr_error_code == 2'd2);
-  c_part_error_abort: cover property (@(posedge clk_i) disable iff (in_reset)
+  c_part_error_abort :
+  cover property (@(posedge clk_i) disable iff (in_reset)
       part_csr_error && part_csr_error_code == 2'd3);
 
   // RESETS
   // Sampled one edge before the reset is seen, so no disable here
-  c_reset_in_traffic: cover property (@(posedge clk_i)
-      reset_seen && rst_ni && traffic ##1 !rst_ni);
-  c_reset_in_command: cover property (@(posedge clk_i)
-      reset_seen && rst_ni && part_csr_busy ##1 !rst_ni);
-  c_reset_in_recovery: cover property (@(posedge clk_i)
+  c_reset_in_traffic :
+  cover property (@(posedge clk_i) reset_seen && rst_ni && traffic ##1 !rst_ni);
+  c_reset_in_command :
+  cover property (@(posedge clk_i) reset_seen && rst_ni && part_csr_busy ##1 !rst_ni);
+  c_reset_in_recovery :
+  cover property (@(posedge clk_i)
       reset_seen && rst_ni && label_held && !(&tx_part_idle) ##1 !rst_ni);
-  c_reset_packets_open: cover property (@(posedge clk_i)
+  c_reset_packets_open :
+  cover property (@(posedge clk_i)
       reset_seen && rst_ni && (|(ingress_open_q | egress_open_q)) ##1 !rst_ni);
 
   // STATUS REPORTS
-  c_status_outside: cover property (@(posedge clk_i) disable iff (in_reset)
-      status_seen[STATUS_OUTSIDE]);
-  c_status_unreachable: cover property (@(posedge clk_i) disable iff (in_reset)
-      status_seen[STATUS_UNREACHABLE]);
-  c_status_overlength: cover property (@(posedge clk_i) disable iff (in_reset)
-      status_seen[STATUS_OVERLENGTH]);
-  c_status_retry_limit: cover property (@(posedge clk_i) disable iff (in_reset)
-      status_seen[STATUS_UNDELIVERABLE]);
+  c_status_outside :
+  cover property (@(posedge clk_i) disable iff (in_reset) status_seen[STATUS_OUTSIDE]);
+  c_status_unreachable :
+  cover property (@(posedge clk_i) disable iff (in_reset) status_seen[STATUS_UNREACHABLE]);
+  c_status_overlength :
+  cover property (@(posedge clk_i) disable iff (in_reset) status_seen[STATUS_OVERLENGTH]);
+  c_status_retry_limit :
+  cover property (@(posedge clk_i) disable iff (in_reset) status_seen[STATUS_UNDELIVERABLE]);
 
   // MULTICAST SIZES
-  c_mcast_2_members: cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[1]);
-  c_mcast_4_members: cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[2]);
-  c_mcast_8_members: cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[3]);
-  c_mcast_16_members: cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[4]);
-  c_mcast_32_members: cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[5]);
-  c_mcast_64_members: cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[6]);
+  c_mcast_2_members :
+  cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[1]);
+  c_mcast_4_members :
+  cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[2]);
+  c_mcast_8_members :
+  cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[3]);
+  c_mcast_16_members :
+  cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[4]);
+  c_mcast_32_members :
+  cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[5]);
+  c_mcast_64_members :
+  cover property (@(posedge clk_i) disable iff (in_reset) mcast_size_seen[6]);
 
   // PATHS AND FLOW CONTROL
-  c_unicast_primary: cover property (@(posedge clk_i) disable iff (in_reset) unicast_primary);
-  c_unicast_secondary: cover property (@(posedge clk_i) disable iff (in_reset) unicast_secondary);
-  c_egress_backpressure: cover property (@(posedge clk_i) disable iff (in_reset)
-      |(rx_tile_tvalid_o & ~tile_rx_tready_i));
-  c_ingress_gap: cover property (@(posedge clk_i) disable iff (in_reset)
-      |(ingress_open_q & ~tile_tx_tvalid_i));
+  c_unicast_primary :
+  cover property (@(posedge clk_i) disable iff (in_reset) unicast_primary);
+  c_unicast_secondary :
+  cover property (@(posedge clk_i) disable iff (in_reset) unicast_secondary);
+  c_egress_backpressure :
+  cover property (@(posedge clk_i) disable iff (in_reset) |(rx_tile_tvalid_o & ~tile_rx_tready_i));
+  c_ingress_gap :
+  cover property (@(posedge clk_i) disable iff (in_reset) |(ingress_open_q & ~tile_tx_tvalid_i));
 
 endmodule
 

@@ -2,11 +2,11 @@
 module uk_ni_tx_cov
   import uk_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input uk_label_t [NumLabels-1:0]  labels_i,
-    input logic                       tree_q,
-    input logic                       scan_copy
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input uk_label_t [NumLabels-1:0] labels_i,
+    input logic                      tree_q,
+    input logic                      scan_copy
 );
 
   // Start-up values before the first reset are no state of the design, so nothing is
@@ -33,8 +33,8 @@ module uk_ni_tx_cov
   end
 
   // The tree is launched and a member takes a unicast copy on its own path.
-  c_mcast_branch_behind_fault: cover property (@(posedge clk_i) disable iff (in_reset)
-      tree_q && scan_copy && label_held);
+  c_mcast_branch_behind_fault :
+  cover property (@(posedge clk_i) disable iff (in_reset) tree_q && scan_copy && label_held);
 
 endmodule
 
