@@ -151,6 +151,11 @@ def main():
             unit_runs.append((name, log, subprocess.Popen(command, cwd=ROOT, stdout=log,
                                                           stderr=subprocess.STDOUT)))
 
+    # Data of an earlier run must not stand for this one, even if this build fails.
+    if args.coverage and not args.only:
+        for old_data in COVERAGE_BUILD_DIR.glob("*/coverage.dat"):
+            old_data.unlink()
+
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
     runner = TopRunner()
     started = time.monotonic()

@@ -168,6 +168,9 @@ def run_bench(name, coverage=False, testcase=None):
         for test in test_names(UNIT_DIR / spec["folder"] / f"{module}.py"):
             if not testcase or test in testcase:
                 expected.append((run, label, f"{module}.{test}"))
+    # Data of an earlier run must not stand for this one, even if this build fails.
+    for old_data in (ROOT / "build" / "unit_cov" / name).glob("*/coverage.dat"):
+        old_data.unlink()
     try:
         runner, build_dir = build(name, coverage)
     except (SystemExit, Exception) as error:  # noqa: BLE001
