@@ -14,6 +14,10 @@ ARGUMENTS = [
 ]
 
 
+# Coverage builds count lines, branches and cover points.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "+define+UK_COVERAGE"]
+
+
 class HierarchicalVerilator(cocotb_runner.Verilator):
     """Stock runner with a three-step build and without its global --public-flat-rw.
 
