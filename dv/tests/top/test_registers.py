@@ -276,13 +276,14 @@ async def test_interrupt_clear_collision(dut):
     clear_address = tb.registers["IRQ_STATUS"].address
     outcomes = {}
     # A command that keeps every mask is legal on an idle network, so its done comes at a
-    # fixed edge after the go; the clears sweep across it.
-    for delay in range(3, 21):
+    # fixed edge after the go (the 21st, once the fault manager has published); the clears
+    # sweep across it.
+    for delay in range(3, 30):
         _, error, go = await apb.access(address, write=True, data=part_command(0, 0x3F))
         assert not error
         _, error, edge = await apb.access(clear_address, write=True, data=IRQ_PART_DONE, at=go + delay)
         assert not error and edge == go + delay
-        await tb.cycles(24)
+        await tb.cycles(34)
         left = await tb.read("IRQ_STATUS") & IRQ_PART_DONE
         status = await tb.read("PART_STATUS")
         assert command_result(status) == (True, False, 0), f"PART_STATUS {status:#x}"

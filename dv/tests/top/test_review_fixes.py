@@ -373,7 +373,11 @@ async def test_cr9_ninth_fault_purged(dut):
         f"{tb.board.good_copies} copies delivered, {len(late)} later packets on cut pairs, "
         f"{reported} outstanding packets reported, {len(tb.board.errored_copies)} error copies discarded"
     )
-    assert all(record.outcome.status == 2 for record in late)
+    # A packet the model already saw cut was matched to its code-2 report in the drain. One
+    # offered before the model took the purge must have been refused all the same.
+    assert late, "no packet offered on a cut pair after the purge"
+    assert not any(record.delivered for record in late), "a packet on a cut pair was delivered"
+    assert all(record.reported == 2 or record.outcome.status == 2 for record in late)
 
 
 # PORT LINK EVENTS
