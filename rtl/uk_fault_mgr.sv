@@ -236,16 +236,29 @@ module uk_fault_mgr
 
   assign fault_csr_overflow_o = table_overflow;
 
+  // REGION OF A PARTITION COMMAND
+  logic [NumPorts-1:0] in_region;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      in_region[port] = (((AddrWidth'(port) ^ part_fault_region_base_i) &
+                          ~part_fault_region_mask_i & PortBits) == '0);
+    end
+  end
+
   // UPDATE SEQUENCE
   // A table change or a change of the active masks starts an update. The table and the
   // masks are taken into a snapshot, so a change that arrives later runs another update.
   uk_update_state_e update_state_q;
   uk_update_state_e update_state_d;
   logic snapshot;
+  logic switch_start;
+  logic region_update_q;  // update for a switched region, built from the published table
   logic dirty_q;
   logic [WaitWidth-1:0] wait_count_q;
   logic masks_moved;
   logic switch_pending_q;  // switch seen, no update started since
+  logic [NumPorts-1:0] switch_region_q;  // ports switched since the last region update
   logic start;
   logic restart;
   logic stale_block;
@@ -254,6 +267,7 @@ module uk_fault_mgr
   logic [NumPorts-1:0] stale_any;
   logic [NumPorts-1:0][AddrWidth-1:0] publish_masks_q;
   logic [NumBoxes-1:0] publish_enable_q;  // enables of the last step two
+  logic publish_force_q;
 
   uk_label_t [NumLabels-1:0] snap_labels_q;
   logic [NumBoxes-1:0] snap_stagem_fault_q;
@@ -261,6 +275,7 @@ module uk_fault_mgr
   logic snap_force_q;
   logic [LogPorts:0][NumPorts-1:0] snap_purge_q;
   logic [NumPorts-1:0][AddrWidth-1:0] snap_masks_q;
+  logic [NumPorts-1:0] snap_region_q;
 
   logic [NumBoxes-1:0] calc_enable_q;
   logic calc_cube0_lost_q;
@@ -285,12 +300,17 @@ module uk_fault_mgr
     end
   end
 
-  // Every switch pulse starts an update, also when the masks end up unchanged, because
-  // the partition controller holds the region until one has been published. Before
-  // anything is published in step two, a newer table, a new partition map or a switch
-  // restarts the calculation so the generations follow the masks in force.
-  assign start = dirty_q || masks_moved || switch_pending_q || part_fault_switch_i;
-  assign restart = ((update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE)) && start;
+  // Every switch pulse starts a region update, also when the masks end up unchanged,
+  // because the partition controller holds the region until one has been published. It
+  // publishes the published table again on the new masks and bumps only the region, so
+  // it never waits for a stale head of another partition. A table update that waits in
+  // the switch or stale state is cut short by it and runs again afterwards. Before
+  // anything is published in step two, a newer table or a new partition map restarts a
+  // table update, and only a switch restarts a region update.
+  assign switch_start = switch_pending_q || part_fault_switch_i;
+  assign start = dirty_q || masks_moved || switch_start;
+  assign restart = ((update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE)) &&
+      (region_update_q ? part_fault_switch_i : start);
 
   always_comb begin
     update_state_d = update_state_q;
@@ -323,11 +343,29 @@ module uk_fault_mgr
     end
   end
 
+  // A table update cut short by a region update leaves its change pending.
+  logic table_snapshot;
+  logic update_cut;
+
+  assign table_snapshot = snapshot && !switch_start;
+  assign update_cut = snapshot && switch_start && (update_state_q != UPDATE_IDLE) &&
+      !region_update_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dirty_q <= 1'b0;
-    end else if (snapshot || table_changed) begin
-      dirty_q <= !snapshot;
+    end else if (table_snapshot) begin
+      dirty_q <= 1'b0;
+    end else if (table_changed || update_cut) begin
+      dirty_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_update_q <= 1'b0;
+    end else if (snapshot) begin
+      region_update_q <= switch_start;
     end
   end
 
@@ -336,6 +374,16 @@ module uk_fault_mgr
       switch_pending_q <= 1'b0;
     end else if (snapshot || part_fault_switch_i) begin
       switch_pending_q <= !snapshot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_region_q <= '0;
+    end else if (snapshot) begin
+      switch_region_q <= '0;
+    end else if (part_fault_switch_i) begin
+      switch_region_q <= switch_region_q | in_region;
     end
   end
 
@@ -357,24 +405,45 @@ module uk_fault_mgr
       snap_force_q        <= 1'b0;
       snap_purge_q        <= '0;
       snap_masks_q        <= '{default: AllFree};
-    end else if (snapshot) begin
+    end else if (table_snapshot) begin
       snap_labels_q       <= table_labels;
       snap_stagem_fault_q <= table_stagem_fault;
       snap_stage0_fault_q <= table_stage0_fault;
       snap_force_q        <= table_force;
       snap_purge_q        <= table_purge;
       snap_masks_q        <= part_fault_free_mask_i;
+    end else if (snapshot) begin
+      // Region update: the published table, and the stage-m faults the fabric cuts now
+      snap_labels_q       <= fault_all_labels_o;
+      snap_stagem_fault_q <= fault_fabric_stagem_fault_o;
+      snap_stage0_fault_q <= fault_all_stage0_bypass_o;
+      snap_force_q        <= publish_force_q;
+      snap_purge_q        <= fault_all_purged_o;
+      snap_masks_q        <= part_fault_free_mask_i;
+    end
+  end
+
+  // A second switch before the region update is published widens its region.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_region_q <= '0;
+    end else if (snapshot) begin
+      snap_region_q <= switch_region_q | (part_fault_switch_i ? in_region : '0) |
+          (region_update_q && (update_state_q != UPDATE_IDLE) ? snap_region_q : '0);
     end
   end
 
   // STAGE-M ENABLES
   // Stage-m box b follows the partition of port 2b, which also holds port 2b+1. The
-  // enables are a function of each partition's own labels and bypasses, so a partition
-  // whose labels, bypasses and masks did not change keeps its values.
+  // enables are a function of each partition's own labels, purged links and bypasses, so
+  // a partition in which none of these and no mask changed keeps its values. A region
+  // update recomputes only the boxes of its region.
   logic [NumPorts-1:0] port_label_here;
   logic [NumPorts-1:0] port_stage0_fault;
   logic [NumPorts-1:0] port_stagem_fault;
+  logic [NumPorts-1:0] port_purged;
   logic [NumPorts-1:0] part_stage0_fault;
+  logic [NumPorts-1:0] part_stagem_needed;
   logic [NumBoxes-1:0] calc_enable_d;
   logic                calc_cube0_lost_d;
 
@@ -388,15 +457,24 @@ module uk_fault_mgr
       end
       port_stage0_fault[port] = snap_stage0_fault_q[port/2];
       port_stagem_fault[port] = snap_stagem_fault_q[port/2];
+      port_purged[port] = 1'b0;
+      for (int unsigned level = 0; level <= LogPorts; level++) begin
+        port_purged[port] = port_purged[port] | snap_purge_q[level][port];
+      end
     end
   end
 
-  assign part_stage0_fault = subcube_or(port_stage0_fault, snap_masks_q);
+  assign part_stage0_fault  = subcube_or(port_stage0_fault, snap_masks_q);
+  assign part_stagem_needed = subcube_or(port_stage0_fault | port_purged, snap_masks_q);
 
   always_comb begin
     for (int unsigned box = 0; box < NumBoxes; box++) begin
-      calc_enable_d[box] = !snap_stagem_fault_q[box] &&
-          (snap_force_q || port_label_here[2*box] || part_stage0_fault[2*box]);
+      if (region_update_q && !snap_region_q[2*box]) begin
+        calc_enable_d[box] = fault_all_stagem_enable_o[box];
+      end else begin
+        calc_enable_d[box] = !snap_stagem_fault_q[box] &&
+            (snap_force_q || port_label_here[2*box] || part_stagem_needed[2*box]);
+      end
     end
     calc_cube0_lost_d = |(port_stagem_fault & part_stage0_fault);
   end
@@ -465,10 +543,11 @@ module uk_fault_mgr
     end
   end
 
-  // A purged link lies in the partition of the port with its number, like a label.
+  // A purged link lies in the partition of the port with its number, like a label. A
+  // region update bumps nothing outside its region.
   assign calc_bump_d = subcube_or(
       port_label_touched | port_box_changed | link_purge_changed, snap_masks_q
-  );
+  ) & (region_update_q ? snap_region_q : '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -479,6 +558,7 @@ module uk_fault_mgr
   end
 
   // STEP ONE: LINKS AND STAGE-M BOXES
+  // A region update leaves the dead marks and stage-m faults as the fabric has them.
   // New dead links and new stage-m enables go out first, while the ports still route by
   // the old labels. The ports use a secondary path only once its box is in the path, so
   // publishing labels before the switch would make pairs unreachable for a while. The
@@ -505,10 +585,10 @@ module uk_fault_mgr
     if (!rst_ni) begin
       fault_fabric_dead_o         <= '0;
       fault_fabric_stagem_fault_o <= '0;
-    end else if (prepare) begin
+    end else if (prepare && !region_update_q) begin
       fault_fabric_dead_o         <= prepare_dead;
       fault_fabric_stagem_fault_o <= snap_stagem_fault_q;
-    end else if (publish) begin
+    end else if (publish && !region_update_q) begin
       fault_fabric_dead_o <= calc_dead_q;
     end
   end
@@ -531,15 +611,39 @@ module uk_fault_mgr
       fault_all_purged_o        <= '0;
       fault_all_stage0_bypass_o <= '0;
       fault_csr_cube0_lost_o    <= 1'b0;
-      publish_masks_q           <= '{default: AllFree};
-      publish_enable_q          <= '0;
+      publish_force_q           <= 1'b0;
     end else if (publish) begin
       fault_all_labels_o        <= snap_labels_q;
       fault_all_purged_o        <= snap_purge_q;
       fault_all_stage0_bypass_o <= snap_stage0_fault_q;
       fault_csr_cube0_lost_o    <= calc_cube0_lost_q;
-      publish_masks_q           <= snap_masks_q;
-      publish_enable_q          <= calc_enable_q;
+      publish_force_q           <= snap_force_q;
+    end
+  end
+
+  // Masks and enables as published, per port and box, so a region update keeps the
+  // values of the rest.
+  logic [NumPorts-1:0] publish_port;
+
+  assign publish_port = publish ? (region_update_q ? snap_region_q : '1) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      publish_masks_q <= '{default: AllFree};
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (publish_port[port]) publish_masks_q[port] <= snap_masks_q[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      publish_enable_q <= '0;
+    end else begin
+      for (int unsigned box = 0; box < NumBoxes; box++) begin
+        if (publish_port[2*box]) publish_enable_q[box] <= calc_enable_q[box];
+      end
     end
   end
 
@@ -556,15 +660,6 @@ module uk_fault_mgr
   // as the masks, so every port of a new partition agrees. The region is drained then.
   // A port whose mask moved without a switch pulse is realigned the same way when the
   // update that follows the move is published.
-  logic [NumPorts-1:0] in_region;
-
-  always_comb begin
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      in_region[port] = (((AddrWidth'(port) ^ part_fault_region_base_i) &
-                          ~part_fault_region_mask_i & PortBits) == '0);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_all_gen_o <= '0;
@@ -572,9 +667,9 @@ module uk_fault_mgr
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (part_fault_switch_i && in_region[port]) begin
           fault_all_gen_o[port] <= '0;
-        end else if (publish && (snap_masks_q[port] != publish_masks_q[port])) begin
+        end else if (publish_port[port] && (snap_masks_q[port] != publish_masks_q[port])) begin
           fault_all_gen_o[port] <= GenWidth'(calc_bump_q[port]);
-        end else if (publish && calc_bump_q[port]) begin
+        end else if (publish_port[port] && calc_bump_q[port]) begin
           fault_all_gen_o[port] <= fault_all_gen_o[port] + 1'b1;
         end
       end
@@ -599,27 +694,16 @@ module uk_fault_mgr
   end
 
   // PUBLISHED PULSE
-  // The first update that starts after a switch owes the partition controller one pulse.
-  // The pulse follows step two through the output register and the register stage in
-  // front of the ports, so it is high in the first cycle in which the ports see it.
-  logic                publish_owed_q;
+  // Every region update owes the partition controller one pulse. The pulse follows step
+  // two through the output register and the register stage in front of the ports, so it
+  // is high in the first cycle in which the ports see it.
   logic [PipeStages:0] published_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      publish_owed_q <= 1'b0;
-    end else if (snapshot) begin
-      publish_owed_q <= publish_owed_q || switch_pending_q || part_fault_switch_i;
-    end else if (publish) begin
-      publish_owed_q <= 1'b0;
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       published_q <= '0;
     end else begin
-      published_q <= {published_q[PipeStages-1:0], publish && publish_owed_q};
+      published_q <= {published_q[PipeStages-1:0], publish && region_update_q};
     end
   end
 

@@ -1,6 +1,7 @@
 // Register stage for the published fault state and configuration near one user group.
 module uk_fault_pipe #(
-    parameter int unsigned Width = 1
+    parameter int unsigned Width = 1,
+    parameter logic [Width-1:0] ResetValue = '0  // reset value of what the stage carries
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -11,7 +12,7 @@ module uk_fault_pipe #(
   // The state follows its source every cycle, so the stage has no enable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_o <= '0;
+      state_o <= ResetValue;
     end else begin
       state_o <= state_i;
     end

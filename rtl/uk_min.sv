@@ -166,6 +166,33 @@ module uk_min
     logic [TimerWidth-1:0]             watchdog_limit;
   } uk_fabric_state_t;
 
+  // Each stage resets to what it carries: the register block's configuration reset values
+  // and the fault manager's output reset values (no labels, enables, bypasses, purged or
+  // dead links, and generation 0).
+  localparam uk_cfg_t CfgReset = '{
+      watchdog_limit: TimerWidth'(512),
+      retrans_timeout: TimerWidth'(1024),
+      retry_limit: RetryWidth'(4),
+      fault_threshold: ThresholdWidth'(4),
+      leak_period: TimerWidth'(4096)
+  };
+  localparam uk_group_state_t GroupStateReset = '{
+      labels: '0,
+      stagem_enable: '0,
+      stage0_bypass: '0,
+      purged: '0,
+      gen: '0,
+      cfg: CfgReset
+  };
+  localparam uk_fabric_state_t FabricStateReset = '{
+      stagem_enable: '0,
+      stage0_bypass: '0,
+      dead: '0,
+      stagem_fault: '0,
+      gen: '0,
+      watchdog_limit: CfgReset.watchdog_limit
+  };
+
   uk_group_state_t [NumGroups-1:0] group_state;
   uk_group_state_t [NumGroups-1:0] group_state_q;
   uk_fabric_state_t                fabric_state;
@@ -180,7 +207,8 @@ module uk_min
     assign group_state[group].cfg           = csr_all_cfg;
 
     uk_fault_pipe #(
-        .Width($bits(uk_group_state_t))
+        .Width     ($bits(uk_group_state_t)),
+        .ResetValue(GroupStateReset)
     ) u_fault_pipe (
         .clk_i  (clk_i),
         .rst_ni (rst_sync_n),
@@ -197,7 +225,8 @@ module uk_min
   assign fabric_state.watchdog_limit = csr_all_cfg.watchdog_limit;
 
   uk_fault_pipe #(
-      .Width($bits(uk_fabric_state_t))
+      .Width     ($bits(uk_fabric_state_t)),
+      .ResetValue(FabricStateReset)
   ) u_fabric_fault_pipe (
       .clk_i  (clk_i),
       .rst_ni (rst_sync_n),

@@ -10,6 +10,9 @@ module uk_fault_mgr_chk
     input logic                                     prepare,
     input logic                                     publish,
     input logic                                     snapshot,
+    input logic                                     region_update_q,
+    input logic                                     dirty_q,
+    input logic      [ NumPorts-1:0]                snap_region_q,
     input logic                                     switch_settled,
     input logic                                     switch_timeout,
     input logic                                     fabric_fault_switch_done_i,
@@ -61,6 +64,11 @@ module uk_fault_mgr_chk
   /* verilator lint_on SYNCASYNCNET */
 
   localparam logic [2:0] StateIdle = 3'd0;
+  // Switch bound of the fault manager note. A switch pulse may wait for a table update to
+  // settle, then its region update waits once more for the fabric.
+  localparam int unsigned SwitchBound = (1 << 14) - 1;
+  localparam int unsigned PublishBound = 2 * SwitchBound + 16;
+  localparam int unsigned BoundWidth = 16;
 
   // REFERENCE
   // Coverage and partition membership written out link by link and port by port.
@@ -180,12 +188,19 @@ module uk_fault_mgr_chk
   // started while a switch was open owes the pulse when it publishes.
   logic switch_open_q;
   logic update_fresh_q;
+  logic [BoundWidth-1:0] switch_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       switch_open_q  <= 1'b0;
       update_fresh_q <= 1'b0;
+      switch_age_q   <= '0;
     end else begin
+      if (part_fault_switch_i || !switch_open_q) begin
+        switch_age_q <= '0;
+      end else if (switch_age_q != '1) begin
+        switch_age_q <= switch_age_q + 1'b1;
+      end
       if (part_fault_switch_i) begin
         switch_open_q <= 1'b1;
       end else if (fault_part_published_o) begin
@@ -200,10 +215,18 @@ module uk_fault_mgr_chk
   end
 
   // DEAD LINKS
+  // A table update cut short by a region update leaves its step one in place and its
+  // change pending, so the marks match again once that change is published.
   a_dead_matches_when_idle :
-  assert property ((update_state_q == StateIdle) |-> fault_fabric_dead_o == published_dead);
+  assert property ((update_state_q == StateIdle) && !dirty_q |->
+      fault_fabric_dead_o == published_dead);
+  // A region update publishes the published labels again. The dead marks stay as a
+  // table update's step one left them, which may already have released a link.
   a_dead_before_label :
-  assert property (publish |-> (snapshot_dead & ~fault_fabric_dead_o) == '0);
+  assert property (publish && !region_update_q |-> (snapshot_dead & ~fault_fabric_dead_o) == '0);
+  a_region_keeps_dead :
+  assert property (region_update_q && $past(region_update_q) |-> $stable(fault_fabric_dead_o) &&
+      $stable(fault_fabric_stagem_fault_o));
   a_enable_before_label :
   assert property (publish |-> (calc_enable_q & ~publish_enable_q & ~fault_all_stagem_enable_o)
                    == '0);
@@ -268,6 +291,13 @@ module uk_fault_mgr_chk
   assert property (fault_part_published_o |-> switch_open_q);
   a_published_owed :
   assert property ((publish && update_fresh_q) |-> ##2 fault_part_published_o);
+  a_published_bounded :
+  assert property (switch_open_q |-> switch_age_q < BoundWidth'(PublishBound));
+  a_region_bumps_region :
+  assert property (publish && region_update_q |-> (calc_bump_q & ~snap_region_q) == '0);
+  a_region_keeps_table :
+  assert property (publish && region_update_q |-> (snap_labels_q == fault_all_labels_o) &&
+      (snap_purge_q == fault_all_purged_o) && (snap_stage0_fault_q == fault_all_stage0_bypass_o));
   a_switch_starts_update :
   assert property ((switch_open_q && (update_state_q == StateIdle)) |-> snapshot);
   a_abort_needs_command :

@@ -33,6 +33,10 @@ module uk_part_ctl_chk
 
   localparam int unsigned QuietNeeded = 5;  // idle cycles that cover the drain bit's lag
   localparam int unsigned RunWidth = 4;
+  // The fault manager publishes after a switch within twice its switch bound of
+  // 2^14 - 1 cycles and a few cycles of sequence (fault manager note, partition commands).
+  localparam int unsigned PublishBound = 2 * ((1 << 14) - 1) + 16;
+  localparam int unsigned BoundWidth = 16;
 
   // Start-up values before the first reset are no state of the design, so the checks
   // start at the first clock edge seen in reset.
@@ -84,6 +88,7 @@ module uk_part_ctl_chk
 
   // COMMAND TRACKING
   logic                  switched_q;  // this command has switched
+  logic [BoundWidth-1:0] publish_wait_q;  // cycles since the switch
   logic                  held_q;  // this command has held its region
   logic [TimerWidth-1:0] wait_q;  // cycles of the current drain wait
   logic [  RunWidth-1:0] quiet_run_q;  // consecutive cycles of a held, idle region
@@ -98,7 +103,13 @@ module uk_part_ctl_chk
       held_q      <= 1'b0;
       wait_q      <= '0;
       quiet_run_q <= '0;
+      publish_wait_q <= '0;
     end else begin
+      if (part_fault_switch_o || !switched_q) begin
+        publish_wait_q <= '0;
+      end else if (publish_wait_q != '1) begin
+        publish_wait_q <= publish_wait_q + 1'b1;
+      end
       if (csr_part_command_valid_i) begin
         switched_q <= 1'b0;
         held_q     <= 1'b0;
@@ -184,6 +195,8 @@ module uk_part_ctl_chk
   a_release_on_published :
   assert property ((part_tx_hold_o != '0) && switched_q && fault_part_published_i |=>
       (part_tx_hold_o == '0) && part_csr_done_o);
+  a_publish_wait_bounded :
+  assert property (switched_q && part_csr_busy_o |-> publish_wait_q < BoundWidth'(PublishBound));
   a_done_after_published :
   assert property (part_csr_done_o |-> $past(fault_part_published_i));
 

@@ -248,12 +248,26 @@ def bumped_ports(before, after):
     return result
 
 
-def check_published(bench, config, gens=None):
+def expected_enables(config, purged=()):
+    """The model's enables, and the boxes of every partition that holds a purged link.
+    The reference model has no purged links, so the purge rule of the fault manager note
+    is applied here."""
+    result = config.stagem_enable_mask()
+    for members in config.partitions():
+        if any(link in members for _, link in purged):
+            for port in members:
+                if not config.stagem_box_fault >> (port >> 1) & 1:
+                    result |= 1 << (port >> 1)
+    return result
+
+
+def check_published(bench, config, gens=None, purged=()):
     labels = bench.labels()
     assert [normal(label) for label in labels] == [normal(label) for label in config.labels], \
         f"labels {labels} expected {config.labels}"
-    assert bench.enables() == config.stagem_enable_mask(), \
-        f"enables {bench.enables():08x} expected {config.stagem_enable_mask():08x}"
+    enables = expected_enables(config, purged)
+    assert bench.enables() == enables, \
+        f"enables {bench.enables():08x} expected {enables:08x}"
     assert bench.bypasses() == config.stage0_bypass_mask(), \
         f"bypasses {bench.bypasses():08x} expected {config.stage0_bypass_mask():08x}"
     assert bench.stagem_faults() == config.stagem_box_fault
@@ -941,7 +955,11 @@ async def test_purge_published(dut):
     assert overflow == 1
     assert bench.dead() == set(links) | {(4, 40)}
     assert bench.purged() == set()
-    check_published(bench, expected, gens=[lower] * 32 + [0] * 32)
+    # the upper half holds no label, and its stage-m boxes rise in step one for the purge
+    upper_boxes = ((1 << 16) - 1) << 16
+    assert expected.stagem_enable_mask() & upper_boxes == 0
+    assert bench.enables() == expected.stagem_enable_mask() | upper_boxes
+    assert bench.labels() == expected.labels and bench.gens() == [lower] * 32 + [0] * 32
 
     bench.switch_hold = False
     for _ in range(SETTLE):
@@ -950,7 +968,8 @@ async def test_purge_published(dut):
         label_events += value(dut.fault_csr_label_event_o)
     assert bench.purged() == {(4, 40)}
     assert bench.dead() == set(links) | {(4, 40)}
-    check_published(bench, expected, gens=[lower] * 32 + [1] * 32)
+    check_published(bench, expected, gens=[lower] * 32 + [1] * 32, purged={(4, 40)})
+    assert bench.enables() == expected.stagem_enable_mask() | upper_boxes
     assert label_events == 0
 
 
@@ -966,7 +985,7 @@ async def test_purge_released_on_commit(dut):
     await bench.settle()
     assert bench.purged() == {(4, 40)}
     gens = [lower] * 32 + [1] * 32
-    check_published(bench, expected, gens=gens)
+    check_published(bench, expected, gens=gens, purged={(4, 40)})
 
     # software takes slot 0 with the same label: released, picked, purged again
     overflow = 0
@@ -980,7 +999,7 @@ async def test_purge_released_on_commit(dut):
         purged_seen.add(frozenset(bench.purged()))
     assert overflow == 1
     assert purged_seen == {frozenset({(4, 40)})}
-    check_published(bench, expected, gens=gens)
+    check_published(bench, expected, gens=gens, purged={(4, 40)})
 
     # software clears slot 0: link (4, 0) returns and (4, 40) is labelled in slot 0
     bench.sw_labels[0] = None
@@ -991,3 +1010,54 @@ async def test_purge_released_on_commit(dut):
     check_published(bench, expected, gens=[(lower + 1) % 4] * 32 + [2] * 32)
     assert bench.purged() == set()
     assert bench.dead() == set(links[1:]) | {(4, 40)}
+
+
+@cocotb.test()
+async def test_switch_pulse_ignores_other_partition(dut):
+    """The pulse after a switch of the lower half does not wait for a stale port of the
+    upper half, whose own update is pending behind it. The pending update's dead marks
+    and stage-m cut stay as sent, and it is published once the stale head leaves."""
+    bench = Bench(dut)
+    await bench.start()
+    masks = [0x1F] * NUM_PORTS
+    await RisingEdge(dut.clk_i)
+    bench.set_masks(masks)
+    await bench.settle()
+
+    # a label in the upper half: the upper half moves to generation 1
+    bench.sw_labels[0] = Label(3, 40)
+    await bench.commit()
+    await bench.settle()
+    first = model_config([Label(3, 40)], masks=masks)
+    check_published(bench, first, gens=[0] * 32 + [1] * 32)
+
+    # port 40 holds a generation-0 head, and a second change of the upper half waits for it
+    await bench.drive("rx_fault_stale_i", 1 << 40)
+    bench.sw_labels[1] = Label(2, 45)
+    bench.sw_stagem = 1 << 20
+    await bench.commit()
+    await bench.settle()
+    cut_enables = first.stagem_enable_mask() & ~(1 << 20)
+    assert bench.dead() == expected_dead([Label(3, 40), Label(2, 45)])
+    assert bench.stagem_faults() == 1 << 20 and bench.enables() == cut_enables
+    assert bench.labels() == [Label(3, 40)] + [None] * (NUM_LABELS - 1) and bench.gens() == [0] * 32 + [1] * 32
+
+    # the lower half splits into quarters: its pulse comes as from an idle unit
+    new_masks = [0x0F] * 32 + [0x1F] * 32
+    await bench.switch(0, 0x1F, new_masks)  # returns on the edge that samples the switch
+    await ReadOnly()
+    sampled = bench.cycle
+    await bench.settle(SETTLE)
+    assert [cycle - sampled + 1 for cycle in bench.pulses] == [PUBLISHED_EDGES], bench.pulses
+    assert bench.labels() == [Label(3, 40)] + [None] * (NUM_LABELS - 1) and bench.gens() == [0] * 32 + [1] * 32
+    assert bench.dead() == expected_dead([Label(3, 40), Label(2, 45)])
+    assert bench.stagem_faults() == 1 << 20 and bench.enables() == cut_enables
+
+    # the stale head leaves: the pending change goes out with one bump of the upper half
+    await bench.drive("rx_fault_stale_i", 0)
+    await bench.settle()
+    labels = [Label(3, 40), Label(2, 45)]
+    check_published(bench, model_config(labels, stagem=1 << 20, masks=new_masks),
+                    gens=[0] * 32 + [2] * 32)
+    assert bench.dead() == expected_dead(labels)
+    assert len(bench.pulses) == 1
