@@ -125,11 +125,37 @@ label, described next.
 Update sequence
 ===============
 
-Any change of the table, and any change of the active free-bit masks, starts an update.
-The table and the masks are copied into a snapshot, and everything below is computed
-from the snapshot, so a change that arrives during an update runs another one.
+There are two kinds of update. A table update publishes a change of the table or of the
+active masks. A region update follows every partition switch and publishes the region's
+enables and generations on its new masks. Both copy what they publish into a snapshot,
+compute everything from it, and go through the same states, so a change that arrives
+during an update runs another one.
 
-.. list-table::
+- A switch pulse (``part_fault_switch_i``), or one seen since the last region update
+  started, starts a region update. It comes ahead of a pending table update.
+- Otherwise a table change that is in no snapshot yet, or active masks that differ from
+  the published ones, start a table update.
+
+.. list-table:: Snapshot
+   :header-rows: 1
+
+   * - item
+     - table update
+     - region update
+   * - labels, purged links, stage-0 faults, ``STAGEM_FORCE``
+     - the table
+     - the last published values
+   * - stage-m faults
+     - the table
+     - those the fabric cuts now (``fault_fabric_stagem_fault_o``)
+   * - masks
+     - the active masks
+     - the active masks
+   * - stage-m enables, masks and generations it may change
+     - every box and port
+     - the boxes and ports of the regions switched since the last region update
+
+.. list-table:: States
    :header-rows: 1
 
    * - state
@@ -137,7 +163,7 @@ from the snapshot, so a change that arrives during an update runs another one.
    * - enable
      - enables, dead links and the cube_0 flag from the snapshot
    * - bump
-     - the ports whose partition sees a label, enable or bypass change
+     - the ports whose partition sees a label, purge, enable or bypass change
    * - prepare
      - step one goes out (below)
    * - switch
@@ -150,9 +176,31 @@ from the snapshot, so a change that arrives during an update runs another one.
    * - settle
      - wait at least five cycles and for ``fabric_fault_switch_done_i``, then idle
 
-In the switch and stale states a newer table, a mask change or a partition switch
-restarts the calculation, so a second fault that arrives while the first waits is merged
-into one publication.
+In the switch and stale states an update can restart, and nothing has been published in
+step two yet.
+
+- A table update restarts as a region update on a switch pulse. Its step one stays in
+  place (dead marks, raised enables, stage-m cuts) and its change stays pending, so a
+  table update runs again once the region update has gone out.
+- A table update restarts as a new table update on a table change or a mask change, so a
+  second fault that arrives while the first waits is merged into one publication.
+- A region update restarts only on another switch pulse, and then covers both regions. A
+  table change that arrives meanwhile waits for the next table update.
+
+A region update differs from a table update in these points:
+
+- Its labels, purged links and bypasses are the published ones, so step two leaves them
+  as they are and raises no label event.
+- Neither of its steps changes the dead marks or ``fault_fabric_stagem_fault_o``. They
+  stay as the fabric has them, also when a table update was cut short after its step one.
+- The enable of a box outside its region keeps its current value. A box of the region is
+  computed by the rules below from the published labels, purged links, bypasses and
+  force and from the stage-m faults the fabric cuts now, so a cut box is never enabled.
+- It bumps only ports of its region, and only those take new masks and generations. The
+  region was drained and set to generation 0 at the switch, so the stale state passes at
+  once.
+- The cube_0 flag is computed from the stage-m faults the fabric cuts now, which may
+  include one whose table update is still pending.
 
 Step one changes what the fabric needs before the ports may rely on it:
 
@@ -164,13 +212,43 @@ Step one changes what the fabric needs before the ports may rely on it:
   boundary.
 
 Step two publishes labels, purged links, all enables, stage-0 bypasses, the cube_0 flag
-and the generations, and sets the dead marks to exactly the new labels and purged links.
+and the generations. In a table update it also sets the dead marks to exactly the new
+labels and purged links.
 
 The order matters for two reasons. A port uses a secondary path only while its stage-m
 box is enabled and already in the path, so publishing a label before the box has
 switched in would make pairs unreachable for the length of the switch and drop their
 outstanding packets. A released link is returned while the labels still steer traffic
 away from it, so it is back in service and idle before any port routes onto it.
+
+The following case shows why the region update exists. The network is split into halves
+L (ports 0 to 31) and U (32 to 63), and L is split into quarters while U has a change
+pending.
+
+#. A label in U is published, and U moves to generation 1.
+#. The consumer of port 40 holds ``tready`` low. Generation-0 heads stay in its receive
+   FIFO, so ``rx_fault_stale_i[40]`` stays high.
+#. A second label in U is committed. Its table update sends step one (the label's dead
+   marks) and waits in the stale state for port 40.
+#. A command splits L. L drains, and nothing aborts it, because the pending update bumps
+   only U.
+#. At the switch, L's ports take generation 0 and the table update is cut short. A
+   region update for L starts with the published labels, so L holds no label, its
+   enables stay low and none of its ports is bumped.
+#. The region update goes through the switch state (five cycles, switch done high), the
+   stale state (no port to bump) and step two. The pulse is high after the 13th edge
+   from the switch, and the controller releases L.
+#. The table update runs again with the second label and waits for port 40 as before.
+   The dead marks of that label stayed in place throughout.
+
+The pulse therefore never waits for a stale head outside its region. It comes once the
+region update has published, which it does within two switch waits. The unit may be in
+the settle state when the switch comes and wait for the fabric once there, and the
+region update waits once more in its switch state. Both waits end at the switch bound,
+so the pulse comes at most 2 x 16,383 + 16 cycles after the switch pulse, whatever the
+traffic of other partitions. On an idle unit, and on one that waits in the switch or
+stale state with switch done high, it comes after the 13th edge. ``uk_fault_mgr_chk``
+and ``uk_part_ctl_chk`` both assert this bound.
 
 Register stage
 --------------
@@ -183,9 +261,11 @@ enables, bypasses, purged links, the group's generations and the configuration) 
 for the fabric (enables, bypasses, dead marks, stage-m faults, all generations and the
 watchdog limit). Every user sees a change exactly one cycle after this unit's outputs.
 Both stages have the same delay, so step one still reaches the fabric before step two
-reaches the ports. ``uk_csr`` reads the outputs of this unit directly. The stages reset to
-0. The configuration is therefore 0 at the users in the first cycle after reset, before
-the ports open.
+reaches the ports. ``uk_csr`` reads the outputs of this unit directly. Each stage resets to the reset value
+of what it carries: the configuration to the register block's reset values (watchdog
+limit 512 and so on) and the fault state to this unit's reset values (no label, enable,
+bypass, purged or dead link, generation 0). ``uk_min`` names both as constants. The
+users therefore see the reset configuration from the first cycle after reset.
 
 The waits count the extra cycle as follows.
 
@@ -236,10 +316,13 @@ Stage-m and stage-0 boxes
 -------------------------
 
 Stage-m box b is enabled when it is not faulty and ``STAGEM_FORCE`` is set, or the
-partition of port 2b holds a label or a bypassed stage-0 box. A label lies in a
-partition when the number of a link that it covers is a port of that partition. The
-enables are a function of each partition's own labels, bypasses and masks, so a
-partition in which none of these changed keeps its values and its generation.
+partition of port 2b holds a label, a purged link or a bypassed stage-0 box. A label
+lies in a partition when the number of a link that it covers is a port of that
+partition, and a purged link lies in the partition of the port with its number. A pair
+across a purged link can therefore take its secondary path through stage m also in a
+partition without labels. The enables are a function of each partition's own labels,
+purged links, bypasses and masks, so a partition in which none of these changed keeps
+its values and its generation.
 
 ``fault_fabric_stagem_fault_o[b]`` is high exactly for the stage-m boxes declared faulty
 by software or by inference. The fabric cuts only those. A stage-m box whose enable
@@ -260,7 +343,8 @@ the previous generation is still held for that port. With the wait, a bump happe
 when no copy of the previous generation is left, so at most the current and the previous
 generation exist and a 2-bit generation can never be accepted after wrapping. Partitions
 that are not bumped do not wait, but the wait delays the whole of step two, so a change
-in another partition that arrives in the same update waits as well.
+in another partition that arrives in the same table update waits as well. A region
+update bumps only its drained region, so it never waits here.
 
 The wait costs recovery time only when a partition is bumped twice within the time its
 previous-generation worms need to leave. After one fault there is one bump and no wait.
@@ -274,38 +358,39 @@ Partition commands
 
 Fault-manager updates and partition commands meet only where they overlap.
 
-- While a command waits to drain (``part_fault_region_valid_i``) and an update whose
+- While a command waits to drain (``part_fault_region_valid_i``) and a table update whose
   bumped ports lie in its region is between step one and step two,
   ``fault_part_abort_o`` is high. The partition controller aborts the command with
   nothing switched. The fault manager never waits for a drain.
 - In the cycle of ``part_fault_switch_i`` every port of the region
   (``part_fault_region_base_i``, ``part_fault_region_mask_i``) takes generation 0 at the
   edge after the new masks, while the region is still held, so every port of a new
-  partition agrees. The region is
-  drained at that moment, so no copy of an older generation is left.
-- The switch pulse starts an update, also when the masks do not change, and restarts
-  one that waits in the switch or stale state. That update computes the region's
-  enables and bypasses from the labels that now lie in each new partition. A new
-  partition whose enables or bypasses change is bumped once from 0.
+  partition agrees. The region is drained at that moment, so no copy of an older
+  generation is left.
+- The switch pulse starts a region update (see the update sequence), also when the masks
+  do not change. It computes the region's enables and bypasses from the published labels
+  that now lie in each new partition. A new partition whose enables change is bumped
+  once from 0.
 - A port whose mask changes without a switch pulse is set to 0 (or 1 if its new
-  partition is bumped) in the step two that follows.
+  partition is bumped) in the step two of the table update that follows.
+- A label that reaches the table after the switch is published by the table update that
+  follows the region update, with a bump of its partition as usual.
 
 The partition controller holds the region from the switch until
-``fault_part_published_o``. That one-cycle pulse comes once step two of the first update
-that starts at or after the switch pulse is visible at the ports, so no source in the
-region sends before the new enables are in place and published. It comes after every
-switch, also when the update changes nothing and when the switch bound below expires. A
-switch that arrives while an update is in step two or settling is served by the next
-update. The pulse is delayed by anything that delays step two, so a previous-generation
-head of another partition that is bumped in the same update also keeps the region
-held.
+``fault_part_published_o``. That one-cycle pulse comes once step two of the region
+update is visible at the ports, so no source in the region sends before the new enables
+are in place and published. It comes after every switch, also when the update changes
+nothing and when the switch bound expires, and within the bound given under the update
+sequence. A switch that arrives while an update is in step two or settling is served by
+the next update.
 
-With ``fabric_fault_switch_done_i`` high, no stale port and the unit idle, counting the
-edge that samples ``part_fault_switch_i`` as the first, step two appears at the outputs
-after the 12th edge and the pulse is high after the 13th. A partition command whose
-masks change on the 7th edge after its write (see the interface note, partition
-commands) therefore gets its pulse after the 20th edge. An update that has to switch
-stage-m or stage-0 boxes takes as long as the fabric needs.
+With ``fabric_fault_switch_done_i`` high, counting the edge that samples
+``part_fault_switch_i`` as the first, step two appears at the outputs after the 12th
+edge and the pulse is high after the 13th, when the unit is idle or a table update waits
+in the switch or stale state. A partition command whose masks change on the 7th edge
+after its write (see the interface note, partition commands) therefore gets its pulse
+after the 20th edge and reports done on the 21st. A region update that has to switch
+stage-m boxes takes as long as the fabric needs.
 
 Watchdog limit of zero
 ======================
@@ -357,8 +442,9 @@ Checker
 
 ``uk_fault_mgr_chk`` is bound to the unit. It checks that:
 
-- when idle, the dead marks are exactly the published labels' links and purged links;
-- in step two every link of the new labels and every new purged link is already dead
+- when idle with no table change pending, the dead marks are exactly the published
+  labels' links and purged links;
+- in step two of a table update every link of the new labels and every new purged link is already dead
   and every rising enable is already high;
 - purged links change only in step two, take the table's purged links, never lie at
   level 0, and bump every partition that holds a link whose purge changed;
@@ -373,8 +459,10 @@ Checker
 - a faulty stage-m box is never enabled;
 - an abort comes only while a command waits, and no switch comes in an abort cycle;
 - the published pulse comes two cycles after a step two, only while a switch waits for
-  it, and always after the first step two whose calculation started at or after a
-  switch, and the unit never sits idle while a switch waits for it;
+  it, always after the step two of a region update, and at most 2 x 16,383 + 16 cycles
+  after the switch, and the unit never sits idle while a switch waits for it;
+- a region update bumps only its region, publishes the labels, purged links and bypasses
+  that were published, and leaves the dead marks and stage-m faults as they are;
 - no two automatic labels cover one link, and an overflow comes only with a full table.
 
 Unit test
@@ -386,7 +474,8 @@ small Python stand-in for the fabric lowers switch done for six cycles after eve
 or bypass change, one cycle after the change leaves the unit, as the fabric does behind
 its register stage. Expected enables, bypasses, cube_0 flags and criterion bits come from
 the reference model in ``dv/model``. Expected labels and generations come from the rules
-above.
+above. The reference model has no purged links, so the testbench adds the purge rule for
+stage-m enables to the model's enables.
 
 .. list-table::
    :header-rows: 1
@@ -443,7 +532,13 @@ above.
        unit), and after the switch bound
    * - ``test_purge_published``
      - a purged link is dead in step one and published in step two with a bump of its
-       own partition only, and no label event
+       own partition only, and no label event. The partition holds no label, and its
+       stage-m boxes are enabled in step one for the purge
+   * - ``test_switch_pulse_ignores_other_partition``
+     - the case under the update sequence. The pulse after L's split comes after the 13th
+       edge while port 40 is stale and U's second label is pending, U's dead marks and
+       stage-m cut stay as step one left them, and the label goes out with one bump of U
+       once port 40 is clear
    * - ``test_purge_released_on_commit``
      - a commit with the table still full purges the link again in the same step two with
        no bump, and a commit that frees a slot labels it, releases the purge and bumps

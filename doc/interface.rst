@@ -280,7 +280,9 @@ A purged link is one that the fault manager declared dead without a label, becau
 eight label entries were taken (``FAULT_STATUS`` bit 1). It is treated exactly like a
 labelled link. The purged links are published together with the labels, and a purge or
 its release bumps the generation of every partition whose pairs it changes, as a label
-change does. Packets outstanding to a pair that becomes unreachable this way are dropped
+change does. A purged link enables the stage-m boxes of its partition as a label does
+(``doc/registers.rst``, fault configuration), so a pair across it can take its secondary
+path also in a partition without labels. Packets outstanding to a pair that becomes unreachable this way are dropped
 and reported with code 5, as for labels.
 
 Multicast takes the primary tree. Members whose unicast path is not the primary path
@@ -324,16 +326,22 @@ active from the next cycle. Counting rising edges from the one that completes th
 ``PART_CMD`` write, the hold begins on the 2nd edge, and on a region that is already idle
 the masks change on the 7th edge.
 
-After the switch the fault manager publishes the region's stage-m enables, from the labels
-that lie in each new partition, and generation 0 for every port whose mask changed. It
-does so after every switch, also when nothing changes. The region stays held until that
-update is visible at the ports. The fault manager reports this with a one-cycle pulse,
-and the hold ends and the command reports done on the edge that samples it. No first beat
-of the region is therefore accepted before its ports see the new enables and generations,
-and no pair of the region is refused for want of a stage-m box that the update enables. The number of edges to done depends on the
-update, which waits for the fabric to switch stage-m boxes at worm boundaries (see the
-fault manager note). This note states no fixed count for it, and none has been measured
-for the block with the fault manager driving the handshake.
+After the switch the fault manager publishes the region's stage-m enables, from the
+published labels and purged links that lie in each new partition, and generation 0 for
+every port whose mask changed. It does so after every switch, also when nothing changes.
+The region stays held until that update is visible at the ports. The fault manager
+reports this with a one-cycle pulse, and the hold ends and the command reports done on
+the edge that samples it. No first beat of the region is therefore accepted before its
+ports see the new enables and generations, and no pair of the region is refused for want
+of a stage-m box that the update enables. A fault change of another partition that is
+still waiting is published after this update and never delays it.
+
+On a region that is already idle, with no stage-m box to switch, the command reports done
+on the 21st edge from the ``PART_CMD`` write (measured by the control unit test
+``test_publication_latency``). An update that switches stage-m boxes waits for the fabric
+to do so at worm boundaries, and the fault manager bounds that wait, so a command that
+has switched is done at most 2 x 16,383 + 16 cycles after the switch, whatever the
+traffic of other partitions (fault manager note, update sequence).
 
 ``PART_TIMEOUT`` limits the wait. When it is T (not 0) and the switch has not been taken
 in the first T cycles of the hold, the command ends with code 2 and nothing switched.

@@ -70,15 +70,16 @@ and generation 0 for every port whose mask changed. Until the ports see it, a pa
 region that needs a newly enabled stage-m box would be refused, and a new packet could
 pick its path against the old enables or carry an old generation. The fault manager sends
 the pulse after every switch, also when its update changes nothing and when its own switch
-bound expires, so the wait always ends. The hold falls and done is signalled on the edge
-that samples the pulse. A pulse in the switch cycle itself cannot belong to that update
-and is ignored.
+bound expires. The update it sends the pulse for covers only the region and waits for
+nothing but the fabric's switch done, so the pulse never waits for traffic of another
+partition and comes at most 2 x 16,383 + 16 cycles after the switch (fault manager note,
+update sequence). On an idle unit it comes after the 13th edge from the edge that samples
+the switch. The hold falls and done is signalled on the edge that samples the pulse. A
+pulse in the switch cycle itself cannot belong to that update and is ignored.
 
 We wait for the pulse rather than for a count of cycles because the fault manager's update
-can take far longer than any fixed count (it waits for stage-m boxes to switch at worm
-boundaries). ``uk_min`` ties ``fault_part_published_i`` to a stand-in until the fault
-manager drives it, the switch pulse delayed by seven cycles, which holds the region for 8
-cycles after the switch.
+can take far longer than the usual count (it waits for stage-m boxes to switch at worm
+boundaries).
 
 Software abort
 ==============
@@ -92,7 +93,8 @@ way out of a command with timeout 0 that waits behind a stopped tile or a consum
 holds ``tready`` low.
 
 In ``PART_PUBLISH`` the masks have already switched and the old ones are gone, so the
-abort is ignored and the command ends with done once the publication pulse comes. While
+abort is ignored and the command ends with done once the publication pulse comes, which
+is within the bound above. While
 idle the pulse is ignored too. Through the register block an abort reaches the unit no
 earlier than the first wait cycle, because the write that carries it cannot complete
 before the cycle in which the command is checked. The unit still takes it in
@@ -200,13 +202,14 @@ outputs and checks, among others:
   neither a rejection nor an error follows a switch;
 - after the switch the hold stays until a publication pulse, falls on the edge that samples
   it with done, and done never comes without it;
+- a command that has switched is done within 2 x 16,383 + 16 cycles of the switch;
 - one token per partition, no token in the region at the switch, no new grant to a held
   idle port;
 - every partition is whole, bit 0 is free, and every forced bit follows its mask.
 
 The checker also asserts what the unit assumes of the register block (no go while busy,
 and stable shadow masks while busy) and of the fault manager (no publication pulse in the
-switch cycle).
+switch cycle, and the pulse within the bound).
 
 Unit testbench
 ==============
@@ -271,7 +274,7 @@ Limits
 - With timeout 0, a region whose tile stops in the middle of a packet, or whose consumer
   holds ``tready`` low, keeps the command waiting until software aborts it.
 - After the switch nothing but the publication pulse or a reset ends the command, and a
-  software abort is ignored there. The unit relies on the fault manager's own bound for
-  its update.
+  software abort is ignored there. The unit relies on the fault manager's bound for the
+  pulse, which depends only on the fabric's switch done and not on other partitions.
 - The unit reads the shadow masks in the check cycle and again in the switch cycle, and
   relies on the register block keeping them stable in between.

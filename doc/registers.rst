@@ -342,8 +342,9 @@ is busy.
 After the switch the region stays held until the fault manager has published the update
 that follows the switch (the region's stage-m enables and generation 0 for its ports) and
 the ports see it. Only then is the command done and busy cleared. The fault manager
-publishes after every switch, so this wait always ends, but its length depends on that
-update (see the fault manager note).
+publishes after every switch, at most 2 x 16,383 + 16 cycles after it, and the wait
+depends neither on fault changes of other partitions nor on their traffic (see the fault
+manager note).
 
 .. list-table:: Partition command error codes
    :header-rows: 1
@@ -395,14 +396,14 @@ the fault manager, which publishes in two steps (``doc/fault_mgr.rst``). Dead li
 newly needed stage-m enables go out first. Labels, the other enables, stage-0 bypasses
 and generations follow together once the fabric reports every box switched. Counting
 rising clock edges from the one that completes the ``FAULT_COMMIT`` write, with no box to
-switch, the first step appears after the 6th edge, the labels after the 13th and
-``CRITERION_FAIL`` after the 15th. A partition command switches ``PART_MASK_ACTIVE`` after
+switch, the first step appears after the 6th edge, the labels after the 14th and
+``CRITERION_FAIL`` after the 16th. A partition command switches ``PART_MASK_ACTIVE`` after
 the 7th edge from its write on an idle region, and the region's generations restart at 0
-one edge later. The control unit test ``test_publication_latency`` measures these
-numbers (``make test``) on the fault manager's own outputs, before the register stage
-that delays the published state on its way to the ports. The edge on which a partition
-command reports done follows the fault manager's publication and is not measured by that
-test.
+one edge later. With no stage-m box to switch, the command reports done on the 21st edge,
+the edge that samples the fault manager's published pulse. The control unit test
+``test_publication_latency`` measures these numbers (``make test``) on the fault
+manager's own outputs, before the register stage that delays the published state on its
+way to the ports.
 
 - A label is held only when its valid bit is set and its stage lies between 1 and m.
   Any other label reads back from ``LABEL`` as 0.
@@ -411,8 +412,10 @@ test.
   normally declared in ``STAGEM_BOX_FAULT`` instead.
 - Stage-0 box b is bypassed when bit b of ``STAGE0_BOX_FAULT`` is set.
 - Stage-m box b is enabled when it is healthy and either ``STAGEM_FORCE`` is set, or the
-  partition of port 2b holds a valid label or a bypassed stage-0 box. A label belongs to
-  a partition when the number of a link that it covers is a port of that partition.
+  partition of port 2b holds a valid label, a purged link or a bypassed stage-0 box. A
+  label belongs to a partition when the number of a link that it covers is a port of
+  that partition, and a purged link belongs to the partition of the port with its
+  number.
 - The generation of a port is bumped (modulo 4) when a commit changes the labels,
   enables or bypasses of its partition. A port whose free-bit mask changes restarts at
   generation 0, so all ports of a new partition agree.

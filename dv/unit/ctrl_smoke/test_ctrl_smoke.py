@@ -18,15 +18,17 @@ LOG_PORTS = NUM_PORTS.bit_length() - 1
 NUM_BOXES = NUM_PORTS // 2
 NUM_LABELS = 8
 
-# Published-state latencies in rising edges from the one that completes the write: labels
-# (step two of a fault update) after the 13th, CRITERION_FAIL after the 15th, partition
-# masks after the 7th and the region's generations one edge later.
-LABELS_EDGE = 13
-CRITERION_EDGE = 15
+# Published-state latencies in rising edges from the one that completes the write, from
+# the fault manager note's update sequence with switch done high: labels (step two) after
+# the 14th, CRITERION_FAIL after the 16th, partition masks after the 7th and the region's
+# generations one edge later. The published pulse is high after the 13th edge counted from
+# the one that samples the switch (the 8th), so after the 20th, and the command's done
+# follows on the edge that samples it.
+LABELS_EDGE = 14
+CRITERION_EDGE = 16
 MASKS_EDGE = 7
-# The fault manager of this build sends no publication pulse. The bench sends it this many
-# cycles after the switch pulse, the 8-cycle hold of the register note's edge counts.
-PUBLISH_DELAY = 7
+PULSE_EDGE = MASKS_EDGE + 13
+DONE_EDGE = PULSE_EDGE + 1
 # Retry limit after reset and the figures it is derived from in the register note
 RETRY_LIMIT_RESET = 4
 RETRANS_TIMEOUT_RESET = 1024
@@ -123,8 +125,6 @@ class Bench:
     def __init__(self, dut):
         self.dut = dut
         self.cycle = 0
-        # Cycles from the switch pulse to the publication pulse that ends the hold
-        self.publish_delay = PUBLISH_DELAY
 
     async def start(self):
         dut = self.dut
@@ -137,11 +137,10 @@ class Bench:
                      "tx_status_code_i", "tx_event_i", "rx_event_i", "fabric_fault_stale_i",
                      "tx_fault_stale_i", "rx_fault_stale_i",
                      "tx_part_token_request_i", "tx_part_token_release_i",
-                     "fabric_part_mcast_present_i", "rx_part_mcast_present_i",
-                     "fault_part_published_i"):
+                     "fabric_part_mcast_present_i", "rx_part_mcast_present_i"):
             getattr(dut, name).value = 0
         dut.tx_part_idle_i.value = (1 << NUM_PORTS) - 1
-        cocotb.start_soon(self._publisher())
+        dut.fabric_fault_switch_done_i.value = 1
         dut.accept_enable_i.value = 0
         dut.rst_ni.value = 0
         await self.cycles(3)
@@ -155,21 +154,6 @@ class Bench:
             await RisingEdge(self.dut.clk_i)
             self.cycle += 1
             assert self.cycle < CYCLE_LIMIT, "cycle watchdog expired"
-
-    async def _publisher(self):
-        """Publication pulse of the update that follows a switch, as the fault manager sends it."""
-        dut = self.dut
-        cycle = 0
-        target = None
-        while True:
-            await RisingEdge(dut.clk_i)
-            cycle += 1
-            dut.fault_part_published_i.value = int(cycle == target)
-            await ReadOnly()
-            if not get(dut.rst_ni):
-                target = None
-            elif get(dut.u_part_ctl.part_fault_switch_o):
-                target = cycle + self.publish_delay
 
     async def cycles(self, count):
         for _ in range(count):
@@ -884,6 +868,10 @@ async def test_publication_latency(dut):
     start = bench.cycle
     assert await edges_until(dut.part_all_free_mask_o, masks) == MASKS_EDGE
     assert bench.cycle - start + await edges_until(dut.fault_all_gen_o, gens) == MASKS_EDGE + 1
+    # the region stays held until the fault manager's pulse, and done follows it
+    assert bench.cycle - start + await edges_until(
+        dut.u_fault_mgr.fault_part_published_o, 0) == PULSE_EDGE
+    assert bench.cycle - start + await edges_until(dut.u_part_ctl.part_csr_done_o, 0) == DONE_EDGE
     await RisingEdge(dut.clk_i)
     for _ in range(3):
         status = await bench.read(PART_STATUS)
@@ -1131,10 +1119,12 @@ async def test_watchdog_fault_rule(dut):
     assert await commit(CFG_COMMIT)
     await bench.write(STAGE0_BOX_FAULT, 1 << 2)
     await bench.access(FAULT_COMMIT, True, 1)
+    committed = bench.cycle
     await bench.write(WATCHDOG_LIMIT, 0)
     _, error = await bench.access(CFG_COMMIT, True, 1)
     assert error, "watchdog turned off right after a fault commit"
-    await bench.cycles(8)
+    # the bypass is published in step two, after the LABELS_EDGE-th edge from the commit
+    await bench.cycles(max(0, LABELS_EDGE - (bench.cycle - committed)))
     assert await bench.read(STAGE0_BYPASS) == 1 << 2
     assert not await commit(CFG_COMMIT)
     assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == 100
@@ -1626,8 +1616,9 @@ async def test_part_abort(dut):
     assert await wait_not_busy(bench) & 0x306 == 0x2
     assert active_masks(dut) == target
 
-    # While waiting for publication: ignored, done once published
-    bench.publish_delay = 60
+    # While waiting for publication: ignored, done once published. Switch done is held low,
+    # so the fault manager's update after the switch waits and the region stays held.
+    dut.fabric_fault_switch_done_i.value = 0
     before = active_masks(dut)
     target = whole if before == halves else halves
     await start_command(bench, target, 0, 0x3F)
@@ -1637,39 +1628,92 @@ async def test_part_abort(dut):
     await RisingEdge(dut.clk_i)
     _, error = await bench.access(PART_CMD, True, abort_word)
     assert not error
+    await bench.cycles(40)
+    await ReadOnly()
+    assert get(dut.part_tx_hold_o) == all_ports and get(dut.u_part_ctl.part_csr_busy_o)
+    await RisingEdge(dut.clk_i)
+    dut.fabric_fault_switch_done_i.value = 1
     assert await wait_not_busy(bench) & 0x306 == 0x2
     assert active_masks(dut) == target
 
 
 @cocotb.test()
 async def test_hold_until_publication(dut):
-    """After the switch the region stays held and busy until the publication pulse."""
+    """After the switch the region stays held and busy until the fault manager's published
+    pulse, and done comes on the edge that samples it. On an idle unit the pulse comes on
+    the documented edge, it waits for the fabric's switch done, and it does not wait for a
+    stale port of another partition whose own update is pending."""
     bench = Bench(dut)
     await bench.start()
     all_ports = (1 << NUM_PORTS) - 1
+    lower_ports = (1 << (NUM_PORTS // 2)) - 1
     whole = [0x3F] * NUM_PORTS
     halves = [0x3F & ~(1 << (LOG_PORTS - 1))] * NUM_PORTS
-    masks = halves
-    for delay in (1, 30, 700):
-        bench.publish_delay = delay
-        await start_command(bench, masks, 0, 0x3F)
+    quarters = [mask & ~(1 << (LOG_PORTS - 2)) for mask in halves]
+
+    async def run_command(masks, base, region_mask, region_ports, switch_low=0):
+        """Edges from the go to the pulse and to done, checking the hold on every edge."""
+        if switch_low:
+            dut.fabric_fault_switch_done_i.value = 0
+        await start_command(bench, masks, base, region_mask)
         start = bench.cycle
-        switch = None
-        held = []
+        pulse = None
         while True:
             await RisingEdge(dut.clk_i)
+            edge = bench.cycle - start
+            if edge == switch_low:
+                dut.fabric_fault_switch_done_i.value = 1
             await ReadOnly()
-            if get(dut.u_part_ctl.part_fault_switch_o):
-                switch = bench.cycle
-            if switch is not None:
-                held.append(get(dut.part_tx_hold_o))
-                if get(dut.u_part_ctl.part_csr_done_o):
-                    break
-            assert bench.cycle - start < delay + 50, "command did not end"
-        # Held from the switch through the publication cycle, released with done
-        assert len(held) == delay + 2, (delay, len(held))
-        assert all(hold == all_ports for hold in held[:-1]) and held[-1] == 0
-        await RisingEdge(dut.clk_i)
+            hold = get(dut.part_tx_hold_o)
+            if get(dut.u_part_ctl.part_csr_done_o):
+                assert hold == 0, "region still held with done"
+                await RisingEdge(dut.clk_i)
+                return pulse, edge
+            # the hold begins on the 2nd edge after the go (interface note)
+            assert edge < 2 or hold == region_ports, f"edge {edge}: hold {hold:#x}"
+            if get(dut.u_fault_mgr.fault_part_published_o):
+                assert pulse is None, "two published pulses"
+                pulse = edge
+            assert edge < switch_low + 4 * DONE_EDGE, "command did not end"
+
+    # idle unit, switch done high
+    for masks in (halves, whole, halves):
+        pulse, done = await run_command(masks, 0, 0x3F, all_ports)
+        assert (pulse, done) == (PULSE_EDGE, DONE_EDGE), (pulse, done)
         assert await bench.read(PART_STATUS) & 0x7 == 0x2
         assert active_masks(dut) == masks
-        masks = whole if masks == halves else halves
+
+    # the fabric reports switch done late: the pulse waits for it, then follows the sequence
+    for low in (30, 300):
+        masks = whole if active_masks(dut) == halves else halves
+        pulse, done = await run_command(masks, 0, 0x3F, all_ports, switch_low=low)
+        assert low < pulse <= low + PULSE_EDGE and done == pulse + 1, (low, pulse, done)
+        assert active_masks(dut) == masks
+
+    # a stale head of the upper half holds a second upper label back, and the lower half's
+    # split is not delayed by it
+    if active_masks(dut) != halves:
+        await run_command(halves, 0, 0x3F, all_ports)
+    upper = NUM_PORTS // 2
+    stale_port = upper + NUM_PORTS // 8
+    await bench.write(SW_LABEL, label_word(1, 0, 3, stale_port))
+    await bench.write(FAULT_COMMIT, 1)
+    await bench.cycles(PUBLISH_CYCLES + 10)
+    published = get(dut.fault_all_labels_o)
+    assert published & 0x7FF, "first upper label not published"
+    dut.rx_fault_stale_i.value = 1 << stale_port
+    await bench.write(SW_LABEL + 4, label_word(1, 0, 2, stale_port + 5))
+    await bench.write(FAULT_COMMIT, 1)
+    await bench.cycles(PUBLISH_CYCLES + 10)
+    assert get(dut.fault_all_labels_o) == published, "second label published past a stale head"
+    split = quarters[:upper] + halves[upper:]
+    pulse, done = await run_command(split, 0, upper - 1, lower_ports)
+    assert (pulse, done) == (PULSE_EDGE, DONE_EDGE), (pulse, done)
+    assert active_masks(dut) == split
+    assert get(dut.fault_all_labels_o) == published
+    dut.rx_fault_stale_i.value = 0
+    await bench.cycles(PUBLISH_CYCLES + 10)
+    await ReadOnly()
+    assert get(dut.fault_all_labels_o) >> 11 & 0x7FF, "second label not published"
+
+

@@ -43,13 +43,11 @@ module uk_ctrl_smoke_top
     input  logic           [NumPorts-1:0][StatusCodeWidth-1:0]      tx_status_code_i,
     input  uk_link_event_t [NumPorts-1:0]                           tx_event_i,
     input  uk_link_event_t [NumPorts-1:0]                           rx_event_i,
+    input  logic                                                    fabric_fault_switch_done_i,
     input  logic           [NumPorts-1:0]                           fabric_fault_stale_i,
     input  logic           [NumPorts-1:0]                           tx_fault_stale_i,
     input  logic           [NumPorts-1:0]                           rx_fault_stale_i,
     input  logic           [NumPorts-1:0]                           tx_part_idle_i,
-    // The fault manager of this build has no publication output, so the testbench
-    // drives the pulse that ends the region's hold.
-    input  logic                                                    fault_part_published_i,
     input  logic           [NumPorts-1:0]                           tx_part_token_request_i,
     input  logic           [NumPorts-1:0]                           tx_part_token_release_i,
     output logic           [NumPorts-1:0]                           part_tx_token_grant_o,
@@ -72,9 +70,12 @@ module uk_ctrl_smoke_top
   logic                                      part_fault_region_valid;
   logic                                      fault_part_abort;
   logic                                      part_fault_switch;
-  // The fabric is not in this testbench, so the stage-m cut has no receiver.
+  logic                                      fault_part_published;
+  // The fabric and the transmitters are not in this testbench, so the stage-m cut and the
+  // purged links have no receiver.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [  NumBoxes-1:0]                fault_fabric_stagem_fault;
+  logic      [  LogPorts:0][NumPorts-1:0]    fault_all_purged;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                      csr_fault_commit;
@@ -103,10 +104,11 @@ module uk_ctrl_smoke_top
       .part_fault_region_mask_i    (part_fabric_region_mask),
       .part_fault_switch_i         (part_fault_switch),
       .fault_part_abort_o          (fault_part_abort),
+      .fault_part_published_o      (fault_part_published),
       .fabric_fault_event_i        ('0),
       .rx_fault_event_i            (rx_event_i),
       .tx_fault_event_i            (tx_event_i),
-      .fabric_fault_switch_done_i  (1'b1),
+      .fabric_fault_switch_done_i  (fabric_fault_switch_done_i),
       .fabric_fault_stale_i        (fabric_fault_stale_i),
       .tx_fault_stale_i            (tx_fault_stale_i),
       .rx_fault_stale_i            (rx_fault_stale_i),
@@ -114,6 +116,7 @@ module uk_ctrl_smoke_top
       .fault_all_stagem_enable_o   (fault_all_stagem_enable_o),
       .fault_all_stage0_bypass_o   (fault_all_stage0_bypass_o),
       .fault_all_gen_o             (fault_all_gen_o),
+      .fault_all_purged_o          (fault_all_purged),
       .fault_fabric_dead_o         (fault_fabric_dead_o),
       .fault_fabric_stagem_fault_o (fault_fabric_stagem_fault),
       .fault_csr_criterion_fail_o  (fault_csr_criterion_fail),
@@ -147,7 +150,7 @@ module uk_ctrl_smoke_top
       .part_fault_switch_o        (part_fault_switch),
       .fabric_part_drained_i      (1'b1),
       .fault_part_abort_i         (fault_part_abort),
-      .fault_part_published_i     (fault_part_published_i),
+      .fault_part_published_i     (fault_part_published),
       .tx_part_token_request_i    (tx_part_token_request_i),
       .tx_part_token_release_i    (tx_part_token_release_i),
       .part_tx_token_grant_o      (part_tx_token_grant_o),
