@@ -225,8 +225,13 @@ module uk_fault_mgr_chk
   a_dead_before_label :
   assert property (publish && !region_update_q |-> (snapshot_dead & ~fault_fabric_dead_o) == '0);
   a_region_keeps_dead :
-  assert property (region_update_q && $past(region_update_q) |-> $stable(fault_fabric_dead_o) &&
-      $stable(fault_fabric_stagem_fault_o));
+  assert property (region_update_q && $past(
+      region_update_q
+  ) |-> $stable(
+      fault_fabric_dead_o
+  ) && $stable(
+      fault_fabric_stagem_fault_o
+  ));
   a_enable_before_label :
   assert property (publish |-> (calc_enable_q & ~publish_enable_q & ~fault_all_stagem_enable_o)
                    == '0);

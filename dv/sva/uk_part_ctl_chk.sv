@@ -99,10 +99,10 @@ module uk_part_ctl_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      switched_q  <= 1'b0;
-      held_q      <= 1'b0;
-      wait_q      <= '0;
-      quiet_run_q <= '0;
+      switched_q     <= 1'b0;
+      held_q         <= 1'b0;
+      wait_q         <= '0;
+      quiet_run_q    <= '0;
       publish_wait_q <= '0;
     end else begin
       if (part_fault_switch_o || !switched_q) begin

@@ -75,7 +75,7 @@ module uk_ctrl_smoke_top
   // purged links have no receiver.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [  NumBoxes-1:0]                fault_fabric_stagem_fault;
-  logic      [  LogPorts:0][NumPorts-1:0]    fault_all_purged;
+  logic      [    LogPorts:0][ NumPorts-1:0] fault_all_purged;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                      csr_fault_commit;
