@@ -87,7 +87,8 @@ slot knows which. A picked link is handled by the first rule that applies.
 
 A purged link carries no label. It is published in step two with the labels
 (``fault_all_purged_o``), and path selection treats it like a labelled link, so a pair
-takes its other path when that is clear and is refused when it is not. A purge changes
+takes its other path when that is clear and is refused when it is not. It enables the
+stage-m boxes of its partition as a label does (see stage-m and stage-0 boxes). A purge changes
 the paths of the pairs across it, so it bumps the generation of the partition that holds
 the link, like a label.
 
