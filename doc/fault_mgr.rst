@@ -197,6 +197,9 @@ A region update differs from a table update in these points:
 - The enable of a box outside its region keeps its current value. A box of the region is
   computed by the rules below from the published labels, purged links, bypasses and
   force and from the stage-m faults the fabric cuts now, so a cut box is never enabled.
+  A box of the region that a cut table update raised in its step one (for a new
+  ``STAGEM_FORCE``, say) therefore falls in the region update's step two and rises again
+  in the step one of the table update that follows. The region is held throughout.
 - It bumps only ports of its region, and only those take new masks and generations. The
   region was drained and set to generation 0 at the switch, so the stale state passes at
   once.
