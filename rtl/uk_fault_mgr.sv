@@ -510,7 +510,11 @@ module uk_fault_mgr
 
   // GENERATION BUMPS
   // A partition is bumped when a label that lies in it, or an enable or bypass of one of
-  // its boxes, changes.
+  // its boxes, changes. An enable counts as changed when it differs from its last
+  // published value, or when a step one moved it since then. Step one of an update that
+  // was restarted may have raised or dropped it, and the transmitters choose their path
+  // again only on a bump, also when step two returns the enable to its published value.
+  logic [ NumBoxes-1:0] enable_moved_q;  // moved by a step one since published or switched
   logic [NumLabels-1:0] label_changed;
   logic [ NumPorts-1:0] port_label_touched;
   logic [ NumPorts-1:0] port_box_changed;
@@ -533,6 +537,7 @@ module uk_fault_mgr
         end
       end
       port_box_changed[port] = (calc_enable_q[port/2] != publish_enable_q[port/2]) ||
+          enable_moved_q[port/2] ||
           (snap_stage0_fault_q[port/2] != fault_all_stage0_bypass_o[port/2]);
       link_purge_changed[port] = 1'b0;
       for (int unsigned level = 0; level <= LogPorts; level++) begin
@@ -569,10 +574,12 @@ module uk_fault_mgr
   logic publish;
   logic [LogPorts:0][NumPorts-1:0] prepare_dead;
   logic [NumBoxes-1:0] new_stage0_fault;
+  logic [NumBoxes-1:0] prepare_enable;
 
   assign prepare = (update_state_q == UPDATE_PREPARE);
   assign publish = (update_state_q == UPDATE_PUBLISH);
   assign new_stage0_fault = snap_stage0_fault_q & ~fault_all_stage0_bypass_o;
+  assign prepare_enable = (fault_all_stagem_enable_o | calc_enable_q) & ~snap_stagem_fault_q;
 
   always_comb begin
     prepare_dead = calc_dead_q;
@@ -598,8 +605,7 @@ module uk_fault_mgr
     if (!rst_ni) begin
       fault_all_stagem_enable_o <= '0;
     end else if (prepare) begin
-      fault_all_stagem_enable_o <= (fault_all_stagem_enable_o | calc_enable_q) &
-          ~snap_stagem_fault_q;
+      fault_all_stagem_enable_o <= prepare_enable;
     end else if (publish) begin
       fault_all_stagem_enable_o <= calc_enable_q;
     end
@@ -643,6 +649,23 @@ module uk_fault_mgr
     end else begin
       for (int unsigned box = 0; box < NumBoxes; box++) begin
         if (publish_port[2*box]) publish_enable_q[box] <= calc_enable_q[box];
+      end
+    end
+  end
+
+  // A switch clears the mark of its region. The region is drained at the switch and held
+  // until its region update is published, so no head of it was formed under the moved
+  // enable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_moved_q <= '0;
+    end else begin
+      for (int unsigned box = 0; box < NumBoxes; box++) begin
+        if (publish_port[2*box] || (part_fault_switch_i && in_region[2*box])) begin
+          enable_moved_q[box] <= 1'b0;
+        end else if (prepare && (prepare_enable[box] != fault_all_stagem_enable_o[box])) begin
+          enable_moved_q[box] <= 1'b1;
+        end
       end
     end
   end

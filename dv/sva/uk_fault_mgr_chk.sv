@@ -18,6 +18,8 @@ module uk_fault_mgr_chk
     input logic                                     fabric_fault_switch_done_i,
     input logic                                     part_fault_region_valid_i,
     input logic                                     part_fault_switch_i,
+    input logic      [AddrWidth-1:0]                part_fault_region_base_i,
+    input logic      [AddrWidth-1:0]                part_fault_region_mask_i,
     input logic                                     fault_part_abort_o,
     input logic                                     fault_part_published_o,
     input logic      [ NumPorts-1:0][AddrWidth-1:0] part_fault_free_mask_i,
@@ -69,6 +71,7 @@ module uk_fault_mgr_chk
   localparam int unsigned SwitchBound = (1 << 14) - 1;
   localparam int unsigned PublishBound = 2 * SwitchBound + 16;
   localparam int unsigned BoundWidth = 16;
+  localparam logic [AddrWidth-1:0] PortBits = AddrWidth'((1 << LogPorts) - 1);
 
   // REFERENCE
   // Coverage and partition membership written out link by link and port by port.
@@ -272,6 +275,69 @@ module uk_fault_mgr_chk
     ) + 1'b1 || fault_all_gen_o[port] <= GenWidth'(1))) || ($past(
         part_fault_switch_i
     ) && (fault_all_gen_o[port] == '0)));
+  end
+
+  // ENABLES SEEN BY THE PORTS
+  // The transmitters choose a queued head's path again only on a new generation, so an
+  // enable that moved at the ports, in either step and also when it came back to its old
+  // value, needs a generation change of its partition in the step two that covers it. A
+  // region is drained at its switch and held until its region update is published, so a
+  // move before the switch or during the hold needs none. A moved mask realigns a port to
+  // 0 or 1, which stands in for the change.
+  // Each box is checked at port 2b, whose partition it follows.
+  logic [NumBoxes-1:0] enable_last_q;
+  logic [NumBoxes-1:0] enable_moved_q;  // moved since the last covering step two
+  logic [NumBoxes-1:0][GenWidth-1:0] gen_last_q;
+  logic [NumBoxes-1:0] covered;  // published by this cycle's step two
+  logic [NumBoxes-1:0] covered_q;
+  logic [NumBoxes-1:0] switched;  // taken in by this cycle's switch
+  logic [NumBoxes-1:0] held_q;  // switched, region update not published yet
+  logic [NumBoxes-1:0] exempt_q;  // held or switched in the last cycle
+  logic [NumBoxes-1:0] mask_moved_q;  // mask moved by the last cycle's step two
+
+  always_comb begin
+    for (int box = 0; box < NumBoxes; box++) begin
+      covered[box] = publish && (!region_update_q || snap_region_q[2*box]);
+      switched[box] = part_fault_switch_i && same_partition(
+          AddrWidth'(2 * box), part_fault_region_base_i, part_fault_region_mask_i | ~PortBits);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_last_q  <= '0;
+      enable_moved_q <= '0;
+      gen_last_q     <= '0;
+      covered_q      <= '0;
+      held_q         <= '0;
+      exempt_q       <= '0;
+      mask_moved_q   <= '0;
+    end else begin
+      enable_last_q <= fault_all_stagem_enable_o;
+      covered_q     <= covered;
+      exempt_q      <= held_q | switched;
+      for (int box = 0; box < NumBoxes; box++) begin
+        gen_last_q[box]   <= fault_all_gen_o[2*box];
+        mask_moved_q[box] <= snap_masks_q[2*box] != publish_masks_q[2*box];
+        if (switched[box]) begin
+          held_q[box] <= 1'b1;
+        end else if (covered[box] && region_update_q) begin
+          held_q[box] <= 1'b0;
+        end
+        if (covered_q[box] || held_q[box]) begin
+          enable_moved_q[box] <= 1'b0;
+        end else if (fault_all_stagem_enable_o[box] != enable_last_q[box]) begin
+          enable_moved_q[box] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar box = 0; box < NumBoxes; box++) begin : g_enable
+    a_enable_move_bumps :
+    assert property (covered_q[box] && !exempt_q[box] && (enable_moved_q[box] ||
+        (fault_all_stagem_enable_o[box] != enable_last_q[box])) |->
+        (fault_all_gen_o[2*box] != gen_last_q[box]) || mask_moved_q[box]);
   end
 
   a_one_gen_per_published_partition :

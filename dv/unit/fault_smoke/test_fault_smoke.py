@@ -936,6 +936,18 @@ async def fill_then_purge(bench):
     return masks, links, expected, lower
 
 
+async def fill_then_purge_lower(bench):
+    """Eight labels in the lower half and a ninth link of the lower half purged, so the
+    upper half holds neither."""
+    masks, links, expected, lower = await fill_then_purge(bench)
+    await bench.events([(4, 8)])
+    await bench.settle()
+    assert bench.purged() == {(4, 8)}
+    lower = (lower + 1) % 4  # the purge bumps its own partition
+    check_published(bench, expected, gens=[lower] * 32 + [0] * 32, purged={(4, 8)})
+    return masks, links, expected, lower
+
+
 @cocotb.test()
 async def test_purge_published(dut):
     """A purged link is marked dead in step one and published with a bump of its own
@@ -1061,3 +1073,67 @@ async def test_switch_pulse_ignores_other_partition(dut):
                     gens=[0] * 32 + [2] * 32)
     assert bench.dead() == expected_dead(labels)
     assert len(bench.pulses) == 1
+
+
+
+@cocotb.test()
+async def test_enable_rise_and_fall_bumps(dut):
+    """A stage-m enable raised in step one and dropped again by a restarted update's step
+    two bumps its partition, although labels, purged links and the published enables end
+    where they were."""
+    bench = Bench(dut)
+    await bench.start(threshold=1)
+    masks, links, expected, lower = await fill_then_purge_lower(bench)
+    upper_boxes = ((1 << 16) - 1) << 16
+    assert bench.enables() & upper_boxes == 0
+
+    # STAGEM_FORCE raises the upper half in step one while switch done is low
+    bench.switch_hold = True
+    bench.force = 1
+    await bench.commit()
+    await bench.settle(20)
+    assert bench.enables() & upper_boxes == upper_boxes
+    assert bench.gens() == [lower] * 32 + [0] * 32
+
+    # the force goes again before step two, and step two drops the upper half
+    bench.force = 0
+    await bench.commit()
+    await bench.settle(20)
+    assert bench.enables() & upper_boxes == upper_boxes
+    bench.switch_hold = False
+    await bench.settle()
+    assert bench.purged() == {(4, 8)}
+    check_published(bench, expected, gens=[lower] * 32 + [1] * 32, purged={(4, 8)})
+
+
+@cocotb.test()
+async def test_enable_dip_bumps(dut):
+    """An enable raised by one step one and dropped by a later step one for a stage-m
+    fault bumps its partition, although it is back at its published value before step
+    two is computed."""
+    bench = Bench(dut)
+    await bench.start()
+    masks = [0x1F] * 32 + [0x01] * 32  # box 20 alone in partition {40, 41}
+    await RisingEdge(dut.clk_i)
+    bench.set_masks(masks)
+    await bench.settle()
+    check_published(bench, model_config([], masks=masks), gens=[0] * NUM_PORTS)
+
+    bench.switch_hold = True
+    bench.force = 1
+    await bench.commit()
+    await bench.settle(20)
+    assert bench.enables() == (1 << NUM_BOXES) - 1
+
+    bench.sw_stagem = 1 << 20
+    await bench.commit()
+    await bench.settle(20)
+    assert bench.enables() == ((1 << NUM_BOXES) - 1) & ~(1 << 20)
+    assert bench.stagem_faults() == 1 << 20
+
+    bench.force = 0
+    await bench.commit()
+    await bench.settle(20)
+    bench.switch_hold = False
+    await bench.settle()
+    check_published(bench, model_config([], stagem=1 << 20, masks=masks), gens=[1] * NUM_PORTS)
