@@ -199,7 +199,8 @@ A region update differs from a table update in these points:
   force and from the stage-m faults the fabric cuts now, so a cut box is never enabled.
   A box of the region that a cut table update raised in its step one (for a new
   ``STAGEM_FORCE``, say) therefore falls in the region update's step two and rises again
-  in the step one of the table update that follows. The region is held throughout.
+  in the step one of the table update that follows. The region is held throughout, so
+  the region update does not bump it for that fall (see generations).
 - It bumps only ports of its region, and only those take new masks and generations. The
   region was drained and set to generation 0 at the switch, so the stale state passes at
   once.
@@ -341,6 +342,24 @@ partition changes, when a link of its partition is purged or released, or when t
 enable or bypass of one of its partition's boxes changes. A link lies in the partition
 of the port with its number. Other partitions keep their generations.
 
+An enable counts as changed when its new value differs from the one last published for
+its box, and also when a step one has moved it since then. The second case arises when
+an update restarts in the switch or stale state. Its step one may have raised an enable
+(or dropped it for a stage-m fault) that the restarted calculation no longer wants, so
+step two returns the enable to its published value while labels and purged links are
+unchanged. The transmitters choose the path of a queued head again only when the
+generation moves, so a head formed while the box was switched in would otherwise be sent
+with the old path into a bypassed box. We keep one bit per box that is set when a step
+one moves the enable, and cleared when step two publishes the box or a switch takes in
+port 2b. The switched region is drained at the switch and held until its region update
+is published, so none of its heads was formed under an enable that moved before or
+during the hold, and the region update compares with the published value only.
+
+For example, with ports 0 to 31 and 32 to 63 as two partitions and no fault in the upper
+half, a commit of ``STAGEM_FORCE`` while switch done is low raises the upper half's
+enables in step one. A second commit that clears the force restarts the update, and its
+step two drops them again. The upper half is bumped once in that step two.
+
 Step two waits while ``fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i`` is
 set for any port of a partition that would be bumped. A stale bit means that a head of
 the previous generation is still held for that port. With the wait, a bump happens only
@@ -456,6 +475,11 @@ Checker
   whose partition has a stale port;
 - labels and bypasses change only in step two, enables only in one of the two steps, and
   stage-m faults only in step one;
+- an enable that moved at the ports since the last step two that covered its box, in
+  either step and also when it came back to its old value, changes the generation of port
+  2b in the next step two that covers the box. A move before a switch that takes in port
+  2b or during that region's hold needs no change, nor does a port whose mask moved in
+  that step two;
 - a generation changes only by one in step two, to 0 or 1 for a moved mask, or to 0 at a
   switch;
 - all ports of a partition carry one generation, under the published masks when idle and
@@ -547,6 +571,14 @@ stage-m enables to the model's enables.
      - a commit with the table still full purges the link again in the same step two with
        no bump, and a commit that frees a slot labels it, releases the purge and bumps
        each partition once
+   * - ``test_enable_rise_and_fall_bumps``
+     - lower half full with a ninth link purged, upper half without faults. A force
+       committed and cleared while switch done is low raises the upper enables in step
+       one and drops them in step two, and the upper half is bumped once
+   * - ``test_enable_dip_bumps``
+     - box 20 alone in its partition, raised by a force in one step one and dropped for a
+       stage-m fault in the next, is back at its published value at step two, and its
+       partition is still bumped
 
 The unit test runs the fault manager without ``uk_fault_pipe``. The stage itself is
 exercised only by the top-level tests.
