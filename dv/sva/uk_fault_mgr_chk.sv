@@ -10,11 +10,16 @@ module uk_fault_mgr_chk
     input logic                                     prepare,
     input logic                                     publish,
     input logic                                     snapshot,
+    input logic                                     region_update_q,
+    input logic                                     dirty_q,
+    input logic      [ NumPorts-1:0]                snap_region_q,
     input logic                                     switch_settled,
     input logic                                     switch_timeout,
     input logic                                     fabric_fault_switch_done_i,
     input logic                                     part_fault_region_valid_i,
     input logic                                     part_fault_switch_i,
+    input logic      [AddrWidth-1:0]                part_fault_region_base_i,
+    input logic      [AddrWidth-1:0]                part_fault_region_mask_i,
     input logic                                     fault_part_abort_o,
     input logic                                     fault_part_published_o,
     input logic      [ NumPorts-1:0][AddrWidth-1:0] part_fault_free_mask_i,
@@ -61,6 +66,12 @@ module uk_fault_mgr_chk
   /* verilator lint_on SYNCASYNCNET */
 
   localparam logic [2:0] StateIdle = 3'd0;
+  // Switch bound of the fault manager note. A switch pulse may wait for a table update to
+  // settle, then its region update waits once more for the fabric.
+  localparam int unsigned SwitchBound = (1 << 14) - 1;
+  localparam int unsigned PublishBound = 2 * SwitchBound + 16;
+  localparam int unsigned BoundWidth = 16;
+  localparam logic [AddrWidth-1:0] PortBits = AddrWidth'((1 << LogPorts) - 1);
 
   // REFERENCE
   // Coverage and partition membership written out link by link and port by port.
@@ -180,12 +191,19 @@ module uk_fault_mgr_chk
   // started while a switch was open owes the pulse when it publishes.
   logic switch_open_q;
   logic update_fresh_q;
+  logic [BoundWidth-1:0] switch_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       switch_open_q  <= 1'b0;
       update_fresh_q <= 1'b0;
+      switch_age_q   <= '0;
     end else begin
+      if (part_fault_switch_i || !switch_open_q) begin
+        switch_age_q <= '0;
+      end else if (switch_age_q != '1) begin
+        switch_age_q <= switch_age_q + 1'b1;
+      end
       if (part_fault_switch_i) begin
         switch_open_q <= 1'b1;
       end else if (fault_part_published_o) begin
@@ -200,10 +218,23 @@ module uk_fault_mgr_chk
   end
 
   // DEAD LINKS
+  // A table update cut short by a region update leaves its step one in place and its
+  // change pending, so the marks match again once that change is published.
   a_dead_matches_when_idle :
-  assert property ((update_state_q == StateIdle) |-> fault_fabric_dead_o == published_dead);
+  assert property ((update_state_q == StateIdle) && !dirty_q |->
+      fault_fabric_dead_o == published_dead);
+  // A region update publishes the published labels again. The dead marks stay as a
+  // table update's step one left them, which may already have released a link.
   a_dead_before_label :
-  assert property (publish |-> (snapshot_dead & ~fault_fabric_dead_o) == '0);
+  assert property (publish && !region_update_q |-> (snapshot_dead & ~fault_fabric_dead_o) == '0);
+  a_region_keeps_dead :
+  assert property (region_update_q && $past(
+      region_update_q
+  ) |-> $stable(
+      fault_fabric_dead_o
+  ) && $stable(
+      fault_fabric_stagem_fault_o
+  ));
   a_enable_before_label :
   assert property (publish |-> (calc_enable_q & ~publish_enable_q & ~fault_all_stagem_enable_o)
                    == '0);
@@ -246,6 +277,69 @@ module uk_fault_mgr_chk
     ) && (fault_all_gen_o[port] == '0)));
   end
 
+  // ENABLES SEEN BY THE PORTS
+  // The transmitters choose a queued head's path again only on a new generation, so an
+  // enable that moved at the ports, in either step and also when it came back to its old
+  // value, needs a generation change of its partition in the step two that covers it. A
+  // region is drained at its switch and held until its region update is published, so a
+  // move before the switch or during the hold needs none. A moved mask realigns a port to
+  // 0 or 1, which stands in for the change.
+  // Each box is checked at port 2b, whose partition it follows.
+  logic [NumBoxes-1:0] enable_last_q;
+  logic [NumBoxes-1:0] enable_moved_q;  // moved since the last covering step two
+  logic [NumBoxes-1:0][GenWidth-1:0] gen_last_q;
+  logic [NumBoxes-1:0] covered;  // published by this cycle's step two
+  logic [NumBoxes-1:0] covered_q;
+  logic [NumBoxes-1:0] switched;  // taken in by this cycle's switch
+  logic [NumBoxes-1:0] held_q;  // switched, region update not published yet
+  logic [NumBoxes-1:0] exempt_q;  // held or switched in the last cycle
+  logic [NumBoxes-1:0] mask_moved_q;  // mask moved by the last cycle's step two
+
+  always_comb begin
+    for (int box = 0; box < NumBoxes; box++) begin
+      covered[box] = publish && (!region_update_q || snap_region_q[2*box]);
+      switched[box] = part_fault_switch_i && same_partition(
+          AddrWidth'(2 * box), part_fault_region_base_i, part_fault_region_mask_i | ~PortBits);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_last_q  <= '0;
+      enable_moved_q <= '0;
+      gen_last_q     <= '0;
+      covered_q      <= '0;
+      held_q         <= '0;
+      exempt_q       <= '0;
+      mask_moved_q   <= '0;
+    end else begin
+      enable_last_q <= fault_all_stagem_enable_o;
+      covered_q     <= covered;
+      exempt_q      <= held_q | switched;
+      for (int box = 0; box < NumBoxes; box++) begin
+        gen_last_q[box]   <= fault_all_gen_o[2*box];
+        mask_moved_q[box] <= snap_masks_q[2*box] != publish_masks_q[2*box];
+        if (switched[box]) begin
+          held_q[box] <= 1'b1;
+        end else if (covered[box] && region_update_q) begin
+          held_q[box] <= 1'b0;
+        end
+        if (covered_q[box] || held_q[box]) begin
+          enable_moved_q[box] <= 1'b0;
+        end else if (fault_all_stagem_enable_o[box] != enable_last_q[box]) begin
+          enable_moved_q[box] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar box = 0; box < NumBoxes; box++) begin : g_enable
+    a_enable_move_bumps :
+    assert property (covered_q[box] && !exempt_q[box] && (enable_moved_q[box] ||
+        (fault_all_stagem_enable_o[box] != enable_last_q[box])) |->
+        (fault_all_gen_o[2*box] != gen_last_q[box]) || mask_moved_q[box]);
+  end
+
   a_one_gen_per_published_partition :
   assert property ((update_state_q == StateIdle) |-> !gen_split_published);
   // The switch pulse comes with the new masks, and generations follow one edge later
@@ -268,6 +362,13 @@ module uk_fault_mgr_chk
   assert property (fault_part_published_o |-> switch_open_q);
   a_published_owed :
   assert property ((publish && update_fresh_q) |-> ##2 fault_part_published_o);
+  a_published_bounded :
+  assert property (switch_open_q |-> switch_age_q < BoundWidth'(PublishBound));
+  a_region_bumps_region :
+  assert property (publish && region_update_q |-> (calc_bump_q & ~snap_region_q) == '0);
+  a_region_keeps_table :
+  assert property (publish && region_update_q |-> (snap_labels_q == fault_all_labels_o) &&
+      (snap_purge_q == fault_all_purged_o) && (snap_stage0_fault_q == fault_all_stage0_bypass_o));
   a_switch_starts_update :
   assert property ((switch_open_q && (update_state_q == StateIdle)) |-> snapshot);
   a_abort_needs_command :
