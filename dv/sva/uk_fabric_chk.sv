@@ -170,6 +170,7 @@ module uk_fabric_chk
       logic tainted_q;
       logic event_seen;
       logic clean;
+      logic direct_dead_q;
 
       // A lost flit or credit leaves the port's counter short until its watchdog
       // reloads it, so after an error the comparison waits for an empty link.
@@ -188,8 +189,10 @@ module uk_fabric_chk
           outstanding_q <= 0;
           resync_q      <= 1'b0;
           tainted_q     <= 1'b0;
+          direct_dead_q <= 1'b0;
         end else begin
-          resync_q <= fabric_tx_resync_o[port];
+          resync_q      <= fabric_tx_resync_o[port];
+          direct_dead_q <= box_in_dead[StageM-1][port];
           if (event_seen) begin
             tainted_q <= 1'b1;
           end else if (clean) begin
@@ -223,10 +226,13 @@ module uk_fabric_chk
           !fabric_tx_resync_o[port] |-> (outstanding_q + int'(sending) <= Depth))
       else $error("injection link %0d vc %0d sends beyond its credits", port, vc);
 
+      // A level-m mark that falls behind a bypassed box puts the port in resync only from
+      // the next cycle, so the cycle of the fall is exempt as well.
       a_inject_conserve :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
           (stagem_connect[Box] && !fabric_tx_resync_o[port] && !resync_q && !tainted_q &&
-           !event_seen && (stagem_in_path[Box] || !box_in_dead[StageM-1][port])) |->
+           !event_seen &&
+           (stagem_in_path[Box] || (!box_in_dead[StageM-1][port] && !direct_dead_q))) |->
           (outstanding_q == held))
       else
         $error(
