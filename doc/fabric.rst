@@ -306,7 +306,8 @@ and never looks inside a box, so the box can be built as a separate Verilator bl
   exempt until the link is next empty with its credits home.
 - On injection links the port counter is replaced by the depth less the flits sent plus
   the credits seen since the last resync. A port leaves resync only with its receiver
-  empty.
+  empty. Behind a bypassed stage-m box the check also skips the cycle in which a level-m
+  mark falls, because the port enters resync only in the next one.
 - On ejection links a sender with every credit home must see the port's FIFO empty.
 - A head leaving a forced stage-i box keeps link bit i equal to its source bit i, so no
   flit crosses a partition boundary.
@@ -336,7 +337,7 @@ Smoke test
 ==========
 
 ``dv/unit/fabric_smoke`` builds the fabric at the shipped size of 64 ports with real boxes
-and both checkers and runs fifteen cocotb tests against Python port models (``python
+and both checkers and runs sixteen cocotb tests against Python port models (``python
 dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). Test names
 given on its command line run only those tests. ``make test`` runs it beside the
 top-level tests. ``uk_box`` is a Verilator hierarchical block, so the
@@ -397,6 +398,11 @@ one unique through the header fields that no box reads.
    * - ``dead_link_purge_and_return``
      - stage-2 link 0 marked dead under traffic (only packets routed over it are lost),
        then returned with its sender full and carrying traffic again
+   * - ``dead_level_m_link_behind_bypass``
+     - level-m link 0 marked dead behind bypassed stage-m box 0 while stage m-1 input 0
+       holds four flits of port 0, which it flushes without credits. When the mark clears,
+       port 0 is in resync from the next cycle until the input is quiet, and then sends to
+       every port with its counters full while other traffic runs throughout
    * - ``port_link_events``
      - parity, misroute and overflow on injection link 4 with stage-m box 2 bypassed and
        in the path, each reported once on ``fabric_fault_inject_event_o`` two cycles after
@@ -424,10 +430,10 @@ changed. A run with nothing changed skips the C++ compile and takes seconds to b
      - wall time
    * - build (Verilator and C++) after a change of ``uk_fabric``
      - 8 min 0 s
-   * - fifteen tests
-     - 2 min 38 s
+   * - sixteen tests
+     - 2 min 35 s
    * - longest test (``zero_load_latency``)
-     - 59 s
+     - 40 s
 
 Random traffic sets its load per port, so every link carries the same mean load at any
 port count. The directed switching cases use one or two boxes of each role. The bench has no reset under traffic, and it forces only ``tap_flit``

@@ -1158,6 +1158,81 @@ async def dead_link_purge_and_return(dut):
     assert sum(rx.aborted for rx in bench.rx) == 0, "aborted worm on a live fabric"
 
 
+@cocotb.test()
+async def dead_level_m_link_behind_bypass(dut):
+    """Level-m link 0 is marked dead while stage-m box 0 is bypassed and port 0 has flits
+    in the stage m-1 input that the link feeds. The input flushes them without credits,
+    so the port's counter is short when the mark clears. The port must be in resync from
+    the cycle after the fall until that input has been quiet for two cycles, and must then
+    carry traffic again with every counter full. Other traffic is never disturbed."""
+    bench = Bench(dut, 16)
+    bench.pop_chance = 0.7
+    await bench.start(stagem_enable=0, stage0_bypass=0)
+    monitor = ResyncReleaseMonitor(dut)
+    bench.monitors.append(monitor)
+    resync_seen = {}
+    bench.monitors.append(
+        lambda b: resync_seen.__setitem__(b.cycle, get_bits(dut.fabric_tx_resync_o) & 1))
+    dead_bit = 1 << (LOG_PORTS * NUM_PORTS)
+    stalled = 1
+    cut = set()
+
+    async def traffic(cycles):
+        # Sources other than port 0, into every port but the stalled one
+        for _ in range(cycles):
+            for source in range(1, NUM_PORTS):
+                if bench.rng.random() < 0.04:
+                    dest = bench.rng.choice([d for d in range(NUM_PORTS) if d != stalled])
+                    bench.packet(source, dest, bench.rng.randint(1, 16),
+                                 ack=bench.rng.random() < 0.3)
+            await bench.run(1)
+
+    # Port 0 streams into a stalled port until its stage m-1 input holds flits
+    await traffic(200)
+    bench.pop_override = {stalled: 0.0}
+    for _ in range(3):
+        cut.add(bench.packet(0, stalled, 16))
+    await run_until_worm_open(bench, 0)
+    for _ in range(200):
+        if get_bits(dut.box_in_count[LOG_PORTS - 1][0]) & 0x7 == DEPTH[VC_DATA]:
+            break
+        await traffic(1)
+    else:
+        raise AssertionError("stage m-1 input 0 never filled")
+
+    dut.fault_fabric_dead_i.value = dead_bit
+    await traffic(40)
+    assert bench.tx[0].credits[VC_DATA] < DEPTH[VC_DATA], (
+        "the flush cost the port no credit, so the case is not exercised")
+    assert get_bits(dut.box_in_count[LOG_PORTS - 1][0]) == 0, "dead input not flushed"
+
+    # The mark clears with the port's counter short
+    dut.fault_fabric_dead_i.value = 0
+    fall = bench.cycle
+    bench.pop_override = {}
+    await traffic(3)
+    seen = [resync_seen[fall + index] for index in range(3)]
+    assert seen[1], f"port 0 not in resync the cycle after the mark fell, seen {seen}"
+    await traffic(200)
+    await bench.settle()
+    missing = bench.check_delivery(allow_loss=True)
+    lost = [words for words in missing if words not in cut]
+    assert not lost, f"{len(lost)} packets that avoid the dead link were lost"
+    assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+    monitor.check()
+
+    # Port 0 sends over the returned link again, to every port
+    bench.forget_delivered()
+    aborted = sum(rx.aborted for rx in bench.rx)
+    for dest in range(NUM_PORTS):
+        bench.packet(0, dest, 16)
+        bench.packet(0, dest, 1, ack=True)
+    await traffic(300)
+    await bench.settle()
+    bench.check_delivery()
+    assert sum(rx.aborted for rx in bench.rx) == aborted, "aborted worm on a live fabric"
+
+
 # PORT LINK EVENTS
 def event_bits(value, index):
     """(parity, misroute, watchdog, overflow) of one uk_link_event_t in a packed vector."""
