@@ -349,7 +349,7 @@ no tree and a unicast-space copy for a given-up member, a partition idle only wi
 credit home, no aborted tail due and no flit in the next cycle, and the exchange flag high
 for every flit of an exchange worm and every exchange acknowledgment on the link.
 
-The unit smoke test (``dv/unit/ni_tx_smoke``, run by ``run_smoke.py`` in that folder)
+The unit smoke test (``dv/unit/ni_tx_smoke``, run by ``dv/unit/run_units.py ni_tx_smoke``)
 builds the 64-port configuration with assertions on and random initial register values,
 and runs it against a link partner written in the test. Expected headers, paths, CRC-32
 and CRC-6 come from an implementation of the interface specification in the test, with
