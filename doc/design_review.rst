@@ -88,9 +88,11 @@ Plan review
      - A consumer that holds tready low longer than retry limit times timeout makes a
        packet reported undeliverable that is later delivered.
      - medium
-     - The retry limit is off after reset and the specification states the
-       consequence.
-     - ``test_ni_tx.retry_limit`` (limit off after reset, report when enabled)
+     - The specification states the consequence. The retry limit was first off after
+       reset. It now resets to 4 (CR-9), so a consumer that stalls for more than about
+       4,096 cycles can see this happen, and software that needs longer stalls raises the
+       limit or turns it off.
+     - ``test_ni_tx.retry_limit``, ``ctrl_smoke.test_retry_limit_reset``
    * - DR-11
      - 60% uniform load is past saturation of the fabric, and "resumed" was undefined.
      - high
@@ -301,6 +303,74 @@ Code review of the main path
        while any label or bypass is active, and a fault commit while the limit is zero.
      - ``fault_smoke.switch_timeout``, ``ctrl_smoke``; top level
        ``test_review.test_cr6_watchdog_zero_refused``
+   * - CR-7
+     - The injection watchdog aborts a worm, the region drains and switches, and the
+       aborted tail still waiting in the transmitter enters the fabric under the new
+       masks, because the transmitter reported idle with credits out and the tail pending.
+     - high
+     - The transmitter reports idle only with every injection credit home, nothing on its
+       link and no aborted tail due.
+     - ``ni_tx.idle_waits_for_link``, assertion ``a_idle_link_quiet``; top level
+       ``test_review_fixes.test_cr7_switch_after_injection_watchdog_abort``
+   * - CR-8
+     - The partition controller released the region a fixed 8 cycles after the switch,
+       while the fault manager's update for the new partitions took longer. A pair that
+       needs a newly enabled stage-m box was refused with code 2 after the release.
+     - high
+     - The region stays held from the switch until the fault manager's published pulse,
+       which comes once step two of the first update after the switch is visible at the
+       ports.
+     - ``part_smoke.test_hold_until_publication``, ``ctrl_smoke.test_hold_until_publication``,
+       ``fault_smoke.test_published_after_switch``; top level
+       ``test_review_fixes.test_cr8_merge_needs_new_stagem_box``
+   * - CR-9
+     - A ninth fault purged its link without a label. The ports kept routing across it
+       and, with the retry limit off after reset, resent for ever.
+     - high
+     - Purged links are published with the labels and path choice treats them like
+       labelled links (other path, else code 2, outstanding packets code 5). A purge
+       bumps its partition and enables its stage-m boxes. The retry limit resets to 4.
+     - ``ni_tx.purged_link_primary``, ``purged_link_both_paths``,
+       ``purged_link_multicast_branch``, ``fault_smoke.test_purge_published``,
+       ``test_purge_released_on_commit``, ``ctrl_smoke.test_retry_limit_reset``; top level
+       ``test_review_fixes.test_cr9_ninth_fault_purged``
+   * - CR-10
+     - The ejection link's own watchdog and the injection link's receiver events (parity,
+       misroute, overflow at the stage-m input) reached neither ``LINK_EVENT`` nor the
+       port-link counters.
+     - medium
+     - The fabric reports both per port, and they join the ports' own events before the
+       fault manager and the registers.
+     - ``fabric_smoke.port_link_events``; top level
+       ``test_review_fixes.test_cr10_injection_parity_counted``,
+       ``test_cr10_ejection_watchdog_counted``
+   * - CR-11
+     - A healthy stage-m box left the path while a head committed to the exchange path
+       was on its way. Stage m-1 dropped it as a misroute against a healthy link.
+     - medium
+     - The transmitter flags a committed exchange head until its tail has left. A healthy
+       box whose enable fell leaves only after the enable has been low for three cycles
+       and both flags low for two, at a worm boundary with its FIFOs empty.
+     - ``fabric_smoke.exchange_head_around_healthy_leave``, ``ni_tx.exchange_flag``,
+       assertion ``a_stagem_leave_exchange``; top level
+       ``test_review_fixes.test_cr11_labels_toggled_under_traffic`` (passed on the
+       revision before the fix as well, so it does not reproduce the fault)
+   * - CR-12
+     - A partition command with timeout 0 waited for ever behind a stopped tile, and
+       ``PART_CMD`` was refused while busy.
+     - medium
+     - ``PART_CMD`` bit 30 aborts a command that has not switched, with code 3 and the
+       old masks. The same-cycle outcomes are in the interface specification.
+     - ``part_smoke.test_user_abort``, ``ctrl_smoke.test_part_abort``; top level
+       ``test_review_fixes.test_cr12_abort_waiting_command``
+   * - CR-13
+     - The published fault state and the watchdog limit ran from one flop to 64
+       interfaces and 224 boxes, and the transmitter kept only 2.44 ns behind it.
+     - medium
+     - One register stage per group of eight ports and one for the fabric. The fault
+       manager's minimum waits count the extra cycle.
+     - ``fault_smoke.test_update_latency``, ``ctrl_smoke.test_publication_latency``, latency
+       in ``test_perf``
 
 Partition commands under traffic
 ================================
@@ -327,8 +397,9 @@ Partition commands under traffic
        generations a few cycles later, so a packet accepted in between chose its path
        under the old state.
      - medium
-     - The hold is kept eight cycles after the switch.
-     - cycle model in ``part_smoke``
+     - The hold is kept until the fault manager has published the update that follows
+       the switch (CR-8). The first fix, a fixed eight cycles, was too short.
+     - ``part_smoke.test_hold_until_publication``, ``ctrl_smoke.test_hold_until_publication``
    * - PR-3
      - In the cycle of a merge, ports of both old partitions can win the multicast token
        under the old masks, giving two holders in one new partition (the DR-6 deadlock).
@@ -341,3 +412,65 @@ Partition commands under traffic
      - medium
      - Abort wins over timeout, and timeout over the switch.
      - ``part_smoke.test_abort``, ``test_timeout``
+
+Review of the code review fixes
+===============================
+
+The fixes CR-8, CR-11, CR-12 and CR-13 change the update sequence, the stage-m switch-out
+or the partition command. Each change was worked through by a reviewer who had not seen
+it, with the failing case and neighbouring cases, before it landed. The reviewers read
+the notes and the RTL of the units named and ran unit-level probes on copies. They did
+not simulate the whole block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RV-1
+     - Halves L and U. A second label of U waits for a stale head of port 40, whose
+       consumer stalls. A split of L then switches, and the update owed to L merged U's
+       pending change, so the published pulse waited on port 40 and L stayed held.
+     - high
+     - Every switch starts a region update from the published table on the new masks.
+       Only the region's enables and generations change, the region is drained, so it
+       never waits for a stale head. A pending table change runs again afterwards.
+     - ``fault_smoke.test_switch_pulse_ignores_other_partition``,
+       ``ctrl_smoke.test_hold_until_publication``, assertions ``a_publish_wait_bounded``
+       and ``a_published_bounded``
+   * - RV-2
+     - The region hold was specified in the interface notes while the block still
+       released the region with a stand-in count.
+     - medium
+     - The stand-in was removed when the fault manager's pulse was wired.
+     - ``test_review_fixes.test_cr8_merge_needs_new_stagem_box``
+   * - RV-3
+     - A step one raises a stage-m enable, the update restarts and its step two drops it
+       again. The enable moved at the ports with no generation bump, so a head queued with
+       the exchange bit was sent after the box had left.
+     - medium
+     - A partition is bumped whenever a step one moved one of its enables, also when step
+       two restores the published value.
+     - ``fault_smoke.test_enable_rise_and_fall_bumps``, ``test_enable_dip_bumps``,
+       assertion ``a_enable_move_bumps``
+   * - RV-4
+     - A healthy stage-m box waits to leave behind a port whose exchange worm is stuck at
+       a stalled consumer. Switch done stays low, so the fault manager's settle state
+       holds every other partition's next update for up to 16,383 cycles.
+     - high
+     - Switch done leaves out healthy stage-m boxes whose enable fell. The fabric finishes
+       such a leave on its own.
+     - see the known issues in the README for the state of this fix
+   * - RV-5
+     - Six stage-m labels set and cleared before publication under saturated traffic. The
+       injection conservation check fired in the cycle a level-m dead mark fell, before the
+       port's specified resync.
+     - low
+     - The checker was wrong, the RTL follows the notes. The check now skips the cycle in
+       which the mark falls.
+     - ``fabric_smoke.dead_level_m_link_behind_bypass``,
+       ``test_review_fixes.test_level_m_labels_toggled_saturated``

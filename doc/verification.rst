@@ -489,7 +489,7 @@ Not covered yet
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` lists 38 deliberate test bugs. They are one-line faults on
+``dv/mutants/mutants.tsv`` lists 37 deliberate test bugs. They are one-line faults on
 lines drawn with ``shuf`` across the units by ``dv/mutants/draw.py``, each fault taken
 from a fixed list of operators, about half on control lines. The table was committed
 before any run. ``make mutants`` (``dv/mutants/run.py``) applies each to a copy of the
@@ -508,7 +508,8 @@ M21, M23 and M25 (the fabric's switch sequence) by the three switching tests add
 read only with a valid flag that resets to 0. It is waived as equivalent by reading; it
 was not proved with eqy. The table first held 30 rows. M10 (a transmitter copy-selection
 line) and M17 (the receiver's combinational ``tuser`` line, now a flop) left it because
-their lines are gone. Rows whose lines only moved keep their text and test, and
+their lines are gone, and so did M08 (the transmitter's partition idle line) when that
+line was rewritten. Rows whose lines only moved keep their text and test, and
 ``run.py`` finds a moved line by its text when it is unique. A line whose text appears
 several times keeps its row only with its line number updated. M31 to M40 cover the
 fault manager and the partition controller. M31 clears a table entry that is already
@@ -561,11 +562,6 @@ of this landing.
      - ``rtl/uk_box_in.sv:347``: ``misroute_q <= 1'b0;`` to ``misroute_q <= 1'b1;``
      - ``unit:box``
      - killed
-   * - M08
-     - ni_tx
-     - ``rtl/uk_ni_tx.sv:477``: ``assign tx_part_idle_o = slots_all_free && !ack_busy && !ingress_busy && send_idle && mcast_idle;`` to ``assign tx_part_idle_o = slots_all_free || !ack_busy && !ingress_busy && send_idle && mcast_idle;``
-     - ``unit:ni_tx``
-     - killed
    * - M09
      - ni_tx
      - ``rtl/uk_ni_tx_slots.sv:136``: ``if (j != i && members[j] && older[j][i]) begin`` to ``if (j == i && members[j] && older[j][i]) begin``
@@ -573,7 +569,7 @@ of this landing.
      - killed
    * - M11
      - ni_tx
-     - ``rtl/uk_ni_tx_path.sv:71``: ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) == '0);`` to ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) != '0);``
+     - ``rtl/uk_ni_tx_path.sv:72``: ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) == '0);`` to ``(((labels_i[label].link[LogPorts-1:0] ^ secondary_link) & care_mask) != '0);``
      - ``unit:ni_tx``
      - killed
    * - M12
@@ -618,12 +614,12 @@ of this landing.
      - killed
    * - M21
      - fabric
-     - ``rtl/uk_fabric.sv:317``: ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] &&`` to ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] ||``
+     - ``rtl/uk_fabric.sv:352``: ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] &&`` to ``assign upstream_drained[side][vc] = !inject_worm_open_q[Port][vc] ||``
      - ``smoke:fabric:switch_in_at_every_worm_phase``
      - killed
    * - M22
      - fabric
-     - ``rtl/uk_fabric.sv:575``: ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] && box_counted;`` to ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] || box_counted;``
+     - ``rtl/uk_fabric.sv:660``: ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] && box_counted;`` to ``assign stage_mcast[stage] = box_in_mcast_present[stage][label] || box_counted;``
      - ``smoke:fabric:drain_and_multicast_presence``
      - killed
    * - M23
@@ -643,27 +639,27 @@ of this landing.
      - killed
    * - M26
      - ctrl
-     - ``rtl/uk_csr.sv:318``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
+     - ``rtl/uk_csr.sv:323``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
      - ``smoke:ctrl:test_register_header``
      - killed
    * - M27
      - ctrl
-     - ``rtl/uk_csr.sv:233``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
+     - ``rtl/uk_csr.sv:234``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
      - ``smoke:ctrl:test_register_basics``
      - killed
    * - M28
      - ctrl
-     - ``rtl/uk_csr.sv:299``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
+     - ``rtl/uk_csr.sv:304``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
      - ``smoke:ctrl:test_register_basics``
      - killed
    * - M29
      - ctrl
-     - ``rtl/uk_csr.sv:307``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
+     - ``rtl/uk_csr.sv:312``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
      - ``smoke:ctrl:test_register_header``
      - killed
    * - M30
      - ctrl
-     - ``rtl/uk_csr.sv:293``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
+     - ``rtl/uk_csr.sv:294``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
      - ``smoke:ctrl:test_register_basics``
      - killed
    * - M31
@@ -678,7 +674,7 @@ of this landing.
      - killed
    * - M33
      - fault
-     - ``rtl/uk_fault_mgr.sv:85``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
+     - ``rtl/uk_fault_mgr.sv:89``: ``if (!rst_ni) begin`` to ``if (rst_ni) begin``
      - ``smoke:fault:test_threshold_and_leak``
      - killed
    * - M34
@@ -703,7 +699,7 @@ of this landing.
      - killed
    * - M38
      - part
-     - ``rtl/uk_part_ctl.sv:183``: ``if (abort || timeout) begin`` to ``if (abort && timeout) begin``
+     - ``rtl/uk_part_ctl.sv:190``: ``if (abort || timeout) begin`` to ``if (abort && timeout) begin``
      - ``smoke:part:test_timeout``
      - killed
    * - M39
@@ -713,7 +709,7 @@ of this landing.
      - killed
    * - M40
      - part
-     - ``rtl/uk_part_ctl.sv:114``: ``neighbour = port ^ (32'd1 << bit_index);`` to ``neighbour = port ^ ~(32'd1 << bit_index);``
+     - ``rtl/uk_part_ctl.sv:112``: ``neighbour = port ^ (32'd1 << bit_index);`` to ``neighbour = port ^ ~(32'd1 << bit_index);``
      - ``smoke:part:test_token``
      - killed
 
