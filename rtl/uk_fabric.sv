@@ -121,6 +121,7 @@ module uk_fabric
 
   // BYPASS STATE PER BOX
   logic [NumBoxes-1:0] stagem_in_path;
+  logic [NumBoxes-1:0] stagem_active;
   logic [NumBoxes-1:0] stagem_connect;
   logic [NumBoxes-1:0][NumVcs-1:0] stagem_hold;
   logic [NumBoxes-1:0] stagem_resync;
@@ -128,6 +129,7 @@ module uk_fabric
   logic [NumBoxes-1:0][1:0] stagem_abort;
   logic [NumBoxes-1:0] stagem_settled;
   logic [NumBoxes-1:0] stage0_in_path;
+  logic [NumBoxes-1:0] stage0_active;
   logic [NumBoxes-1:0] stage0_connect;
   logic [NumBoxes-1:0][NumVcs-1:0] stage0_hold;
   logic [NumBoxes-1:0] stage0_resync;
@@ -414,6 +416,7 @@ module uk_fabric
         .downstream_quiet_i    (downstream_quiet),
         .downstream_data_idle_i(downstream_data_idle),
         .in_path_o             (stagem_in_path[box]),
+        .active_o              (stagem_active[box]),
         .connect_o             (stagem_connect[box]),
         .upstream_hold_o       (stagem_hold[box]),
         .upstream_resync_o     (stagem_resync[box]),
@@ -508,6 +511,7 @@ module uk_fabric
         .downstream_quiet_i    (downstream_quiet),
         .downstream_data_idle_i(downstream_data_idle),
         .in_path_o             (stage0_in_path[box]),
+        .active_o              (stage0_active[box]),
         .connect_o             (stage0_connect[box]),
         .upstream_hold_o       (stage0_hold[box]),
         .upstream_resync_o     (stage0_resync[box]),
@@ -518,10 +522,17 @@ module uk_fabric
   end
 
   // BYPASS STATE OUT
-  assign fabric_all_stagem_active_o = stagem_in_path;
-  assign fabric_all_stage0_active_o = stage0_in_path;
-  assign fabric_fault_switch_done_o = (&stagem_settled) && (&stage0_settled) &&
-      (stagem_in_path == fault_fabric_stagem_enable_i) &&
+  // A healthy stage-m box whose enable fell is left out of switch done. No port uses it
+  // once the enable is low, and it finishes its leave on its own, so a leave that waits
+  // for its partition's traffic does not hold up the updates of other partitions.
+  logic [NumBoxes-1:0] stagem_done;
+
+  assign stagem_done = (~fault_fabric_stagem_enable_i & ~fault_fabric_stagem_fault_i) |
+      (stagem_settled & ~(stagem_in_path ^ fault_fabric_stagem_enable_i));
+
+  assign fabric_all_stagem_active_o = stagem_active;
+  assign fabric_all_stage0_active_o = stage0_active;
+  assign fabric_fault_switch_done_o = (&stagem_done) && (&stage0_settled) &&
       (stage0_in_path == ~fault_fabric_stage0_bypass_i);
 
   // LINK EVENTS

@@ -16,6 +16,7 @@ module uk_fabric_switch
     input logic [1:0]             downstream_data_idle_i, // receiver data FIFO empty, link idle
 
     output logic              in_path_o,
+    output logic              active_o,  // in the path and staying there
     output logic              connect_o,
     output logic [NumVcs-1:0] upstream_hold_o,
     output logic              upstream_resync_o,
@@ -222,5 +223,9 @@ module uk_fabric_switch
   assign box_resync_o      = resync_q || !in_path_q;
   assign abort_o           = abort_q;
   assign settled_o         = (state_q == StSteady) && init_done_q;
+
+  // A leave is decided by its switch cycle, and a target that returns then cannot keep the
+  // box. The box already reads as out, so no port commits a head to it.
+  assign active_o = in_path_q && (state_q != StSwitch);
 
 endmodule

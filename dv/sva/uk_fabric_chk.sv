@@ -43,6 +43,7 @@ module uk_fabric_chk
     input logic [NumPorts-1:0][GenWidth-1:0] fault_fabric_gen_i,
     input logic [NumPorts-1:0]      fabric_fault_stale_o,
     input logic                     box_in_stale[LogPorts+1][NumPorts],
+    input logic [NumBoxes-1:0]      fabric_all_stagem_active_o,
     input logic [NumBoxes-1:0]      stagem_in_path,
     input logic [NumBoxes-1:0]      stagem_connect,
     input logic [NumBoxes-1:0][1:0] stagem_abort,
@@ -385,12 +386,26 @@ module uk_fabric_chk
   end
 
   // LINK SWITCHING
-  // Switch done means every box is where the fabric's own inputs ask for in that cycle.
+  // Switch done means every box is settled where the fabric's own inputs ask for in that
+  // cycle, except a healthy stage-m box whose enable is low, which may still be leaving.
   // The fault manager is one register stage ahead of those inputs and relies on this.
+  logic [NumBoxes-1:0] stagem_settled_at_target;
+  logic [NumBoxes-1:0] stage0_settled_at_target;
+
+  for (genvar box = 0; box < NumBoxes; box++) begin : g_done
+    assign stagem_settled_at_target[box] = stagem_connect[box] &&
+        (fabric_tx_hold_o[2*box] == '0) && (fabric_tx_hold_o[2*box+1] == '0) &&
+        (fault_fabric_stagem_enable_i[box] ? stagem_in_path[box] :
+         (!fault_fabric_stagem_fault_i[box] || !stagem_in_path[box]));
+    assign stage0_settled_at_target[box] = stage0_connect[box] &&
+        (box_out_hold[1][2*box] == '0) && (box_out_hold[1][2*box+1] == '0) &&
+        (stage0_in_path[box] == !fault_fabric_stage0_bypass_i[box]);
+  end
+
   a_switch_done_targets :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
-      fabric_fault_switch_done_o |-> ((stagem_in_path == fault_fabric_stagem_enable_i) &&
-      (stage0_in_path == ~fault_fabric_stage0_bypass_i)))
+      fabric_fault_switch_done_o |-> ((stagem_settled_at_target | (~fault_fabric_stagem_enable_i &
+      ~fault_fabric_stagem_fault_i)) == '1) && (stage0_settled_at_target == '1))
   else $error("switch done while a box differs from its target");
 
   for (genvar box = 0; box < NumBoxes; box++) begin : g_switch
@@ -430,6 +445,14 @@ module uk_fabric_chk
         stagem_cut_q <= 1'b0;
       end
     end
+
+    // A port commits a head to the exchange path only while the box is enabled and
+    // reported active, so the box must still be in the path in the next cycle.
+    a_stagem_active_stays :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        (fabric_all_stagem_active_o[box] && fault_fabric_stagem_enable_i[box]) |=>
+        stagem_in_path[box])
+    else $error("stage-m box %0d reported active and enabled, then left the path", box);
 
     a_stagem_cut_faulty :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
