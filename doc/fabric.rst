@@ -35,7 +35,9 @@ Bypass
 Stage m-1 input j takes either stage-m box output j or injection link j. Stage-1 output j
 feeds either stage-0 box input j or ejection link j. Credits and status follow the
 selected source. The selection is held per box in ``fabric_all_stagem_active_o`` and
-``fabric_all_stage0_active_o`` (1 = box in the path). After reset both take the values of
+``fabric_all_stage0_active_o`` (1 = box in the path). A stage-m box that leaves the path
+reads 0 from its switch cycle on, one cycle before it is out, because the leave cannot be
+undone from then. After reset both take the values of
 ``fault_fabric_stagem_enable_i`` and ``~fault_fabric_stage0_bypass_i`` in the first cycle,
 with no sequence. A box out of the path has its inputs and outputs declared dead and its
 outputs held in resync, so it holds no state that can leak into the path later.
@@ -85,8 +87,9 @@ Only then does the hold of step 1 start, so a port with a committed exchange hea
 held. If the flag rises again before the switch, the target returns and the sequence ends
 with nothing switched, as for any reverting target. Together with the drain condition the
 box leaves only at a worm boundary of both inputs with its input FIFOs empty. The wait has
-no bound of its own. A port that keeps the flag high keeps the box in the path, and the
-fault manager's switch bound applies.
+no bound of its own. A port that keeps the flag high keeps the box in the path, and a
+receiver that stops keeps the drain waiting. Neither holds up the fault manager, because
+switch done leaves such a box out (below).
 
 A box that leaves the path as faulty (a stage-m enable falls with
 ``fault_fabric_stagem_fault_i`` set, or a stage-0 bypass rises) is cut, because its links
@@ -107,17 +110,30 @@ that reverts while the data or acknowledgment VC is still draining ends the sequ
 nothing switched. A faulty box that is dropped while it is still entering the path goes
 through the cut sequence once it is in.
 
-``fabric_fault_switch_done_o`` is high when every sequencer is idle and every box is in its
-target state. It is low in the cycle in which a target changes, and it compares with the
-enables and bypasses at the fabric's own inputs, not with the delayed target of a
-healthy stage-m box that waits for an exchange head.
+``fabric_fault_switch_done_o`` is high when every stage-0 box, and every stage-m box whose
+enable or fault is set, has its sequencer idle and is in its target state. A healthy
+stage-m box whose enable is low is left out, whether it still waits for an exchange flag,
+drains or is out already. No port uses such a box, because a port takes the exchange
+path only while the enable is high, and the box finishes its leave on its own. A leave
+that waits for a stopped receiver in one partition therefore does not hold up the fault
+updates of the others. A faulty box is cut at once and counts until it is settled. The
+bit is low in the cycle in which a target changes, and it compares with the enables and
+bypasses at the fabric's own inputs, not with the delayed target of a healthy stage-m box
+that waits for an exchange head.
+
+An enable that rises again while its box is still leaving makes the box count again in
+the same cycle. A box that waits for a flag or is in the hold states stays in the path,
+and the sequence ends with nothing switched. From the switch cycle on the leave completes,
+and the box then enters the path again through the usual sequence, with switch done low
+until it is in. Because ``fabric_all_stagem_active_o`` reads 0 from the switch cycle, a
+port sees the box enabled but not active and waits, as for any box that enters the path.
 
 The fault state and the watchdog limit reach the fabric through one register stage in
 ``uk_min``, so the fabric sees a change one cycle after the fault manager makes it. In
 that first cycle ``fabric_fault_switch_done_o`` still describes the old targets. It is
 correct from the cycle in which the fabric sees the new ones, so the fault manager must
 not trust it in the cycle right after it changes an enable or bypass. Its minimum wait of
-four cycles covers this.
+five cycles (four plus the register stage) covers this.
 
 Dead links
 ==========
@@ -148,6 +164,10 @@ Limits
   committed up to the cycle before the fabric saw the enable fall. A port that commits
   an exchange head later, or a head that is not flagged, is dropped as a misroute at
   stage m-1 once the box is out, and counts against the injection link.
+- A stage-m box that enters the path, and a stage-0 box that returns, still hold switch
+  done until their senders reach a worm boundary. A worm stalled behind a stopped receiver
+  of one partition therefore delays a change of another partition if the fault manager
+  publishes both in the same update.
 - A faulty stage-m box is cut whatever the flag. A head that its port has committed to
   the exchange path and sends after the cut is dropped as a misroute at stage m-1 and
   counts against the injection link, unless the port chooses its path again.
@@ -317,7 +337,10 @@ and never looks inside a box, so the box can be built as a separate Verilator bl
 - A stage-m box is cut only when it was declared faulty, and a healthy one leaves only
   with no worm open on its injection links or outputs. Aborted tails come only from a cut.
 - ``fabric_fault_switch_done_o`` is high only while every box is in the state that the
-  enables and bypasses at the fabric's inputs ask for in that cycle.
+  enables and bypasses at the fabric's inputs ask for in that cycle, connected and with no
+  sender held. A healthy stage-m box whose enable is low is exempt.
+- A stage-m box that reads active with its enable high is still in the path in the next
+  cycle, so a head that a port commits to its exchange path finds it there.
 - A healthy stage-m box leaves only if ``tx_fabric_exchange_i`` of both its ports was
   low in its decision cycle and the cycle before, and its enable low since two cycles
   before the decision.
@@ -337,7 +360,7 @@ Smoke test
 ==========
 
 ``dv/unit/fabric_smoke`` builds the fabric at the shipped size of 64 ports with real boxes
-and both checkers and runs sixteen cocotb tests against Python port models (``python
+and both checkers and runs eighteen cocotb tests against Python port models (``python
 dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). Test names
 given on its command line run only those tests. ``make test`` runs it beside the
 top-level tests. ``uk_box`` is a Verilator hierarchical block, so the
@@ -413,7 +436,19 @@ one unique through the header fields that no box reads.
      - an exchange head (data or acknowledgment) through stage-m box 1, committed one to
        three cycles before the fabric sees the enable fall and held back zero to seven
        cycles after the commit (and by the hold), is delivered with no misroute event.
-       The waiting box holds no port, and a declared fault still cuts it at once.
+       The waiting box holds neither a port nor switch done, and a declared fault still
+       cuts it at once.
+   * - ``healthy_leave_keeps_switch_done``
+     - the upper half's stage-m enables fall while its consumer at port 45 has stopped.
+       Box 20 waits for the exchange flag of port 40 and box 21 for a straight worm of
+       port 42. Switch done stays high, and the lower half's boxes enter under traffic
+       with switch done rising for them while both still wait. When port 45 reads again
+       the boxes leave, with everything delivered.
+   * - ``reenable_during_healthy_leave``
+     - the enable of stage-m box 1 rises again 1 to 12 cycles after it fell, which hits
+       every step of the leave including the switch cycle, while its ports commit exchange
+       worms whenever the box is enabled and active. Switch done never reads high with the
+       box out, and every worm is delivered once and in order with no misroute.
 
 The tests that force a link look up its generate scope by name (``g_tap[2]``, then
 ``g_link[0]``), because Verilator names each scope of a generate loop with its index and
@@ -428,12 +463,13 @@ changed. A run with nothing changed skips the C++ compile and takes seconds to b
 
    * - step
      - wall time
-   * - build (Verilator and C++) after a change of ``uk_fabric``
-     - 8 min 0 s
-   * - sixteen tests
-     - 2 min 35 s
+   * - build (Verilator and C++) after a change of ``uk_fabric``, boxes from the compiler
+       cache
+     - about 4 min 20 s
+   * - eighteen tests
+     - 2 min 38 s
    * - longest test (``zero_load_latency``)
-     - 40 s
+     - 36 s
 
 Random traffic sets its load per port, so every link carries the same mean load at any
 port count. The directed switching cases use one or two boxes of each role. The bench has no reset under traffic, and it forces only ``tap_flit``

@@ -351,14 +351,24 @@ class Bench:
         return (any(not t.idle() for t in self.tx)
                 or any(r.in_flight() for r in self.rx))
 
+    def boxes_at_targets(self):
+        """Switch done leaves out a healthy stage-m box that is still leaving, so the
+        bench also waits for every box to be where the enables and bypasses ask."""
+        dut = self.dut
+        return (get_bits(dut.fabric_all_stagem_active_o)
+                == get_bits(dut.fault_fabric_stagem_enable_i)
+                and get_bits(dut.fabric_all_stage0_active_o)
+                == ALL_BOXES & ~get_bits(dut.fault_fabric_stage0_bypass_i))
+
     async def settle(self, limit=3000, quiet=40):
-        """Runs until the port models are idle and every switch is done for `quiet` cycles
-        in a row. A flit still inside the fabric reaches a port FIFO within that time
-        unless something hangs."""
+        """Runs until the port models are idle, every switch is done and every box is at
+        its target for `quiet` cycles in a row. A flit still inside the fabric reaches a
+        port FIFO within that time unless something hangs."""
         idle = 0
         for _ in range(limit):
             await self.run(1)
-            if self.busy() or not get_bits(self.dut.fabric_fault_switch_done_o):
+            if (self.busy() or not get_bits(self.dut.fabric_fault_switch_done_o)
+                    or not self.boxes_at_targets()):
                 idle = 0
             else:
                 idle += 1
@@ -462,16 +472,19 @@ async def zero_load_latency(dut):
     bench.check_delivery()
 
 
-async def random_traffic(bench, cycles, load=0.3, ack_share=0.3):
+async def random_traffic(bench, cycles, load=0.3, ack_share=0.3, ports=None):
+    """Random packets from every port, or from and to `ports` only."""
     dut = bench.dut
+    sources = range(NUM_PORTS) if ports is None else ports
+    dests = range(NUM_PORTS) if ports is None else ports
     for _ in range(cycles):
         stagem_active = get_bits(dut.fabric_all_stagem_active_o)
         stagem_enable = get_bits(dut.fault_fabric_stagem_enable_i)
         stage0_bypass = (get_bits(dut.fault_fabric_stage0_bypass_i)
                          | (ALL_BOXES & ~get_bits(dut.fabric_all_stage0_active_o)))
-        for source in range(NUM_PORTS):
+        for source in sources:
             if bench.rng.random() < load / 6:
-                dest = bench.rng.randrange(NUM_PORTS)
+                dest = bench.rng.choice(dests)
                 exchange = ((stagem_active & stagem_enable) >> (source // 2)) & 1
                 path = bench.rng.randrange(2) if exchange else 0
                 if source in bench.straight_only:
@@ -1380,8 +1393,8 @@ async def exchange_head_around_healthy_leave(dut):
     to the one before the fabric sees the box's enable fall, and puts it on its link up
     to seven cycles later, waiting for the hold like any head. The box must stay in the
     path until that worm has passed, so every such packet is delivered and no misroute is
-    reported anywhere. A fault declared while the box waits for such a head cuts it at
-    once."""
+    reported anywhere. While the box waits it holds neither its ports nor switch done, and
+    a fault declared then cuts it at once."""
     bench = Bench(dut, 15)
     await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
     monitor = EventMonitor()
@@ -1426,8 +1439,176 @@ async def exchange_head_around_healthy_leave(dut):
     assert get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES, "box left with a head due"
     assert get_bits(dut.fabric_tx_hold_o) & hold_bits((2, 3), (VC_DATA, VC_ACK)) == 0, (
         "ports held while a committed exchange head waits")
-    assert not get_bits(dut.fabric_fault_switch_done_o), "switch reported done while waiting"
+    assert get_bits(dut.fabric_fault_switch_done_o), "waiting healthy box held switch done"
     dut.fault_fabric_stagem_fault_i.value = boxes(1)
     await bench.run(3)
     assert get_bits(dut.fabric_all_stagem_active_o) == all_boxes_but(1), (
         "declared fault did not cut")
+
+
+# HEALTHY LEAVES AND SWITCH DONE
+def half_boxes(upper):
+    half = NUM_BOXES // 2
+    return ((1 << half) - 1) << (half if upper else 0)
+
+
+@cocotb.test()
+async def healthy_leave_keeps_switch_done(dut):
+    """The upper half clears its last label, so its stage-m enables fall, while its
+    consumer at one port has stopped. One box waits for a port's exchange flag and one for
+    a worm on its injection link. Switch done stays high throughout, the lower half's
+    stage-m boxes enter the path under traffic and switch done rises for them, all while
+    the two boxes still wait. Once the consumer resumes, the boxes leave and every packet
+    arrives whole and once."""
+    bench = Bench(dut, 16)
+    bench.pop_chance = 0.7
+    upper = half_boxes(True)
+    lower = half_boxes(False)
+    await bench.start(stagem_enable=upper, stage0_bypass=0)
+    events = EventMonitor()
+    bench.monitors.append(events)
+    lower_ports = tuple(range(NUM_PORTS // 2))
+    flag_box = NUM_BOXES // 2 + NUM_BOXES // 8
+    drain_box = flag_box + 1
+    flag_port, drain_port = 2 * flag_box, 2 * drain_box
+    dest = flag_port + 5
+    fillers = [p for p in range(NUM_PORTS // 2, NUM_PORTS)
+               if p // 2 not in (flag_box, drain_box) and p != dest][:6]
+
+    # The consumer at dest stops and other senders fill the FIFOs in front of it
+    bench.pop_override = {dest: 0.0}
+    for source in fillers:
+        for _ in range(2):
+            bench.packet(source, dest, 16)
+    await random_traffic(bench, 150, load=0.5, ports=lower_ports)
+    flag_words = bench.packet(flag_port, dest, 16, path=1)
+    drain_words = bench.packet(drain_port, dest, 16, path=0)
+    await random_traffic(bench, 100, load=0.5, ports=lower_ports)
+    assert bench.tx[flag_port].exchange_flag(), "exchange worm not committed"
+    assert bench.tx[flag_port].worm[VC_DATA] is not None, "exchange worm not stalled"
+    assert bench.tx[drain_port].worm[VC_DATA] is not None, "straight worm not stalled"
+
+    # The upper half's enables fall. Both boxes stay in the path, switch done stays high.
+    dut.fault_fabric_stagem_enable_i.value = 0
+    for _ in range(60):
+        await random_traffic(bench, 1, load=0.5, ports=lower_ports)
+        assert get_bits(dut.fabric_fault_switch_done_o), "healthy leave held switch done"
+    active = get_bits(dut.fabric_all_stagem_active_o)
+    assert (active >> flag_box) & 1, "box left under a committed exchange worm"
+    assert (active >> drain_box) & 1, "box left inside a worm"
+    hold = get_bits(dut.fabric_tx_hold_o)
+    assert hold & hold_bits((flag_port,), (VC_DATA, VC_ACK)) == 0, "flagged port held"
+    assert hold & hold_bits((drain_port,), (VC_DATA,)), "draining port not held"
+
+    # The lower half's boxes enter the path while the upper two still wait
+    dut.fault_fabric_stagem_enable_i.value = lower
+    await random_traffic(bench, 1, load=0.5, ports=lower_ports)
+    assert not get_bits(dut.fabric_fault_switch_done_o), "switch done before boxes entered"
+    start = bench.cycle
+    while not get_bits(dut.fabric_fault_switch_done_o):
+        assert bench.cycle - start < 1500, "cycle watchdog: lower half not in"
+        await random_traffic(bench, 1, load=0.5, ports=lower_ports)
+    dut._log.info("lower half in the path %d cycles after its enables rose",
+                  bench.cycle - start)
+    active = get_bits(dut.fabric_all_stagem_active_o)
+    assert active & lower == lower, "switch done with a lower box out"
+    assert (active >> flag_box) & 1 and (active >> drain_box) & 1, "waiting boxes left early"
+    assert bench.tx[flag_port].exchange_flag(), "exchange worm finished, case not held"
+    await random_traffic(bench, 100, load=0.5, ports=lower_ports)
+
+    # The consumer resumes and the upper boxes leave
+    bench.pop_override = {}
+    await random_traffic(bench, 200, load=0.5, ports=lower_ports)
+    await bench.settle()
+    assert get_bits(dut.fabric_all_stagem_active_o) == lower, "upper boxes not out"
+    assert flag_words in bench.rx[dest].packets and drain_words in bench.rx[dest].packets
+    bench.check_delivery()
+    assert sum(rx.aborted for rx in bench.rx) == 0, "aborted worm"
+    assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+    misroutes = [e for e in events.take() if e[3] in ("misroute", "any")]
+    assert not misroutes, f"events {misroutes[:5]}"
+
+
+class ExchangeSource:
+    """Ports that commit an exchange-path worm whenever their stage-m box is enabled and
+    reported active, as a port does, and stop when told. Also checks that switch done never
+    reads high with the enable high and the box out."""
+
+    def __init__(self, box, dests):
+        self.box = box
+        self.ports = (2 * box, 2 * box + 1)
+        self.dests = dests
+        self.on = True
+        self.order = {}
+        self.done_while_out = []
+        self.enable_in_switch_cycle = 0
+        self.left_and_returned = 0
+        self.in_path_last = 1
+
+    def __call__(self, bench):
+        dut = bench.dut
+        enable = (get_bits(dut.fault_fabric_stagem_enable_i) >> self.box) & 1
+        active = (get_bits(dut.fabric_all_stagem_active_o) >> self.box) & 1
+        in_path = (get_bits(dut.stagem_in_path) >> self.box) & 1
+        connect = (get_bits(dut.stagem_connect) >> self.box) & 1
+        if get_bits(dut.fabric_fault_switch_done_o) and enable and not (active and in_path):
+            self.done_while_out.append(bench.cycle)
+        if enable and in_path and not connect:
+            self.enable_in_switch_cycle += 1
+        if in_path and not self.in_path_last:
+            self.left_and_returned += 1
+        self.in_path_last = in_path
+        if not (self.on and enable and active):
+            return
+        for port in self.ports:
+            tx = bench.tx[port]
+            if tx.queue[VC_DATA] or tx.worm[VC_DATA] is not None:
+                continue
+            dest = self.dests[bench.rng.randrange(len(self.dests))]
+            words = bench.packet(port, dest, 8, path=1)
+            self.order.setdefault((port, dest, VC_DATA), []).append(words)
+
+
+@cocotb.test()
+async def reenable_during_healthy_leave(dut):
+    """The enable of stage-m box 1 falls and rises again 1 to 12 cycles later, which hits
+    every step of its leave, also the switch cycle. Its ports commit exchange worms
+    whenever the box is enabled and reported active. The box stays or comes back in the
+    path before switch done rises, and every exchange worm arrives whole, once and in
+    order with no misroute."""
+    bench = Bench(dut, 17)
+    bench.pop_chance = 0.8
+    await bench.start(stagem_enable=ALL_BOXES, stage0_bypass=0)
+    events = EventMonitor()
+    bench.monitors.append(events)
+    source = ExchangeSource(1, top_ports(3))
+    bench.monitors.append(source)
+    await bench.run(80)
+    returns = []
+    for delay in range(1, 13):
+        source.on = False
+        await bench.settle(quiet=10)
+        left_before = source.left_and_returned
+        source.on = True
+        dut.fault_fabric_stagem_enable_i.value = all_boxes_but(1)
+        await bench.run(delay)
+        dut.fault_fabric_stagem_enable_i.value = ALL_BOXES
+        await bench.run_until(
+            lambda: (get_bits(dut.fabric_fault_switch_done_o)
+                     and get_bits(dut.fabric_all_stagem_active_o) == ALL_BOXES), 300,
+            f"box 1 not back after a re-enable {delay} cycles after the fall")
+        returns.append(source.left_and_returned - left_before)
+        await bench.run(40)
+    source.on = False
+    await bench.settle()
+    dut._log.info("re-enable delays 1 to 12: box left and returned %s", returns)
+    assert not source.done_while_out, f"switch done with box 1 out at {source.done_while_out}"
+    assert source.enable_in_switch_cycle > 0, "no re-enable hit the switch cycle"
+    assert 0 in returns and 1 in returns, "sweep missed staying or returning"
+    assert sum(len(w) for w in source.order.values()) > 24, "too few exchange worms"
+    bench.check_delivery()
+    check_order(bench, source.order)
+    assert sum(rx.aborted for rx in bench.rx) == 0, "aborted worm"
+    assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+    misroutes = [e for e in events.take() if e[3] in ("misroute", "any")]
+    assert not misroutes, f"events {misroutes[:5]}"
