@@ -8,7 +8,7 @@ module uk_fabric_switch
     input logic rst_ni,
 
     input logic target_in_path_i,
-    input logic target_fault_i,  // a box leaving the path is cut, not drained
+    input logic target_fault_i,    // a box leaving the path is cut, not drained
 
     input logic [1:0][NumVcs-1:0] upstream_drained_i,     // worm boundary, credits home
     input logic [1:0]             box_quiet_i,            // box input empty, link idle
@@ -16,7 +16,7 @@ module uk_fabric_switch
     input logic [1:0]             downstream_data_idle_i, // receiver data FIFO empty, link idle
 
     output logic              in_path_o,
-    output logic              active_o,  // in the path and staying there
+    output logic              active_o,           // in the path and staying there
     output logic              connect_o,
     output logic [NumVcs-1:0] upstream_hold_o,
     output logic              upstream_resync_o,
@@ -226,6 +226,6 @@ module uk_fabric_switch
 
   // A leave is decided by its switch cycle, and a target that returns then cannot keep the
   // box. The box already reads as out, so no port commits a head to it.
-  assign active_o = in_path_q && (state_q != StSwitch);
+  assign active_o          = in_path_q && (state_q != StSwitch);
 
 endmodule
