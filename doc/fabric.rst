@@ -113,8 +113,9 @@ through the cut sequence once it is in.
 ``fabric_fault_switch_done_o`` is high when every stage-0 box, and every stage-m box whose
 enable or fault is set, has its sequencer idle and is in its target state. A healthy
 stage-m box whose enable is low is left out, whether it still waits for an exchange flag,
-drains or is out already. No port uses such a box, because a port takes the exchange
-path only while the enable is high, and the box finishes its leave on its own. A leave
+drains or is out already. No port commits a new head to such a box, because a port
+takes the exchange path only while the enable is high, and the box finishes its leave on
+its own once the heads committed before the fall have passed. A leave
 that waits for a stopped receiver in one partition therefore does not hold up the fault
 updates of the others. A faulty box is cut at once and counts until it is settled. The
 bit is low in the cycle in which a target changes, and it compares with the enables and
