@@ -462,14 +462,19 @@ not simulate the whole block.
        a stalled consumer. Switch done stays low, so the fault manager's settle state
        holds every other partition's next update for up to 16,383 cycles.
      - high
-     - Switch done leaves out healthy stage-m boxes whose enable fell. The fabric finishes
-       such a leave on its own.
-     - see the known issues in the README for the state of this fix
+     - Switch done leaves out healthy stage-m boxes whose enable fell, and the fabric
+       finishes such a leave on its own. A box re-enabled during its leave stays in the
+       path, or leaves and comes back through the entry sequence, and reads inactive from
+       its switch cycle. A box entering the path still holds switch done (README known
+       issues).
+     - ``fabric_smoke.healthy_leave_keeps_switch_done``,
+       ``reenable_during_healthy_leave``, assertions ``a_switch_done_targets`` and
+       ``a_stagem_active_stays``
    * - RV-5
      - Six stage-m labels set and cleared before publication under saturated traffic. The
        injection conservation check fired in the cycle a level-m dead mark fell, before the
        port's specified resync.
-     - low
+     - none (checker)
      - The checker was wrong, the RTL follows the notes. The check now skips the cycle in
        which the mark falls.
      - ``fabric_smoke.dead_level_m_link_behind_bypass``,

@@ -175,7 +175,9 @@ during an update runs another one.
    * - publish
      - step two goes out (below)
    * - settle
-     - wait at least five cycles and for ``fabric_fault_switch_done_i``, then idle
+     - wait at least five cycles and for ``fabric_fault_switch_done_i``, then idle.
+       Switch done leaves out a healthy stage-m box whose enable fell, so a leave that
+       waits for a stalled worm does not hold this state.
 
 In the switch and stale states an update can restart, and nothing has been published in
 step two yet.
