@@ -229,4 +229,4 @@ broadcast reservation, VC fairness, the forced box, every link error, the watchd
 purge, a dead input and path routing at stage m. Random traffic also runs through a
 stage-0 box at 8 ports and a stage-3 box at 16 ports. In every cycle of the error-free runs
 it also checks credit conservation on all four links. It is run with
-``python3 dv/unit/box_smoke/run_smoke.py`` and is not part of ``make test``.
+``python3 dv/unit/run_units.py box_smoke``, which ``make test`` also runs.

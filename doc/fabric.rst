@@ -362,8 +362,8 @@ Smoke test
 
 ``dv/unit/fabric_smoke`` builds the fabric at the shipped size of 64 ports with real boxes
 and both checkers and runs eighteen cocotb tests against Python port models (``python
-dv/unit/fabric_smoke/run_smoke.py``, build folder ``build/fabric_smoke``). Test names
-given on its command line run only those tests. ``make test`` runs it beside the
+dv/unit/run_units.py fabric_smoke``, build folder ``build/unit/fabric_smoke``). A test
+named with ``--test`` runs alone. ``make test`` runs it beside the
 top-level tests. ``uk_box`` is a Verilator hierarchical block, so the
 224 boxes share one compiled model.
 
@@ -455,7 +455,7 @@ The tests that force a link look up its generate scope by name (``g_tap[2]``, th
 ``g_link[0]``), because Verilator names each scope of a generate loop with its index and
 cocotb does not reach it by indexing.
 
-We measured the bench with ``python dv/unit/fabric_smoke/run_smoke.py`` on a shared
+We measured the bench with ``python dv/unit/run_units.py fabric_smoke`` on a shared
 machine with two compile jobs. The build time is that of the first run after the RTL
 changed. A run with nothing changed skips the C++ compile and takes seconds to build.
 

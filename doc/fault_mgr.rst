@@ -499,7 +499,7 @@ Unit test
 =========
 
 ``dv/unit/fault_smoke`` runs ``uk_fault_mgr`` alone at 64 ports with its checker
-(``python dv/unit/fault_smoke/run_smoke.py``, build folder ``build/fault_smoke``). A
+(``python dv/unit/run_units.py fault_smoke``, build folder ``build/unit/fault_smoke``). A
 small Python stand-in for the fabric lowers switch done for six cycles after every enable
 or bypass change, one cycle after the change leaves the unit, as the fabric does behind
 its register stage. Expected enables, bypasses, cube_0 flags and criterion bits come from

@@ -195,7 +195,7 @@ Results
      - 718 cycles (18 flits per packet)
      - 718 cycles
 
-Both figures were measured by the smoke test (``make -C dv/unit/ni_rx_smoke``), which runs
+Both figures were measured by the smoke test (``python dv/unit/run_units.py ni_rx_smoke``), which runs
 in Verilator with the bound checker at ``NumPorts = 64`` and ``port_index_i`` = 37. The
 receiver budget grew from 3 to 4 cycles with the egress register. At the top level
 ``test_perf`` (``make test``) measures 18 cycles of zero-load latency with the stage-m

@@ -215,7 +215,7 @@ Unit testbench
 ==============
 
 ``dv/unit/part_smoke`` builds ``uk_part_ctl`` alone at 64 ports with its checker
-(``python dv/unit/part_smoke/run_smoke.py``, build folder ``build/part_smoke``). The
+(``python dv/unit/run_units.py part_smoke``, build folder ``build/unit/part_smoke``). The
 testbench plays the transmitters, receivers, fabric, register block and fault manager.
 Its fabric keeps its own occupancy per port and drives the drain bit with the fabric's lag.
 Its fault manager sends the publication pulse a set number of cycles after the switch

@@ -7,11 +7,13 @@ Both were written from the interface specification and the architecture note, wi
 reading the unit RTL. Expected values come from small Python models in the
 testbench folders, and zlib computes every CRC-32.
 
-``dv/unit/run_units.py`` builds each unit once with Verilator (``--assert``, random
-initial state) in ``build/unit_box`` and ``build/unit_ni_tx``, runs its tests and prints a
-verdict per test. The top-level runner calls ``run_units()``, which returns the pass and
-fail counts. A test that has no result, or whose unit does not build, counts as failed.
-Tests listed in ``dv/known_issues.txt`` are reported but not counted as failures.
+``dv/unit/run_units.py`` holds every unit bench, these two and the designers' smoke
+benches, each with its sources, top, test modules and options. It builds each bench once
+with Verilator (``--assert``, random initial state) in ``build/unit/<bench>``, runs its
+tests and prints a verdict per test (``python dv/unit/run_units.py box ni_tx``, or no
+name for all benches side by side). ``make test`` runs it beside the top-level tests. A
+test that has no result, or whose bench does not build, counts as failed. Tests listed
+in ``dv/known_issues.txt`` are reported but not counted as failures.
 
 Both testbenches play the link partners themselves (``dv/unit/link_model.py``):
 
