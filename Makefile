@@ -19,7 +19,7 @@ endif
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 
-.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units model mutants mutants-draw synth clean
+.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units formal model mutants mutants-draw synth clean
 
 all: lint elab test
 
@@ -73,6 +73,27 @@ test:
 
 test-units:
 	$(PYTHON) dv/unit/run_units.py
+
+# FORMAL
+# SymbiYosys proofs on one box and on the fabric at 8 ports (dv/formal), in two lanes for
+# two cores. Every task must end in PASS, so a counterexample, an undecided proof, an
+# error or a missing tool fails the target. Run folders and logs are kept in build/formal.
+FORMAL_LANES := "uk_fabric:bmc" "uk_box:credits uk_box:delivery"
+
+formal:
+	rm -rf build/formal && mkdir -p build/formal
+	cd dv/formal && pids=(); \
+	for lane in $(FORMAL_LANES); do \
+	  ( failed=0; \
+	    for entry in $$lane; do \
+	      file=$${entry%%:*}; task=$${entry##*:}; run=$(CURDIR)/build/formal/$${file}_$$task; \
+	      sby -f $$file.sby $$task -d $$run > $$run.log 2>&1 \
+	        || { echo "formal: $$entry did not pass"; failed=1; }; \
+	      grep -h "DONE" $$run.log || echo "formal: $$entry gave no result"; \
+	    done; exit $$failed ) & \
+	  pids+=($$!); \
+	done; \
+	failed=0; for pid in $${pids[@]}; do wait $$pid || failed=1; done; exit $$failed
 
 # OUTSIDE CI
 model:

@@ -6,3 +6,6 @@ dv/sva/uk_csr_chk.sv
 dv/sva/uk_fault_mgr_chk.sv
 dv/sva/uk_part_ctl_chk.sv
 dv/sva/uk_fabric_chk.sv
+dv/sva/uk_box_watch.sv
+dv/sva/uk_box_inv_chk.sv
+dv/sva/uk_fabric_inv_chk.sv

@@ -1,0 +1,449 @@
+// Proof harness for uk_fabric with credited ports, free dead links and fixed partitions.
+module uk_fabric_formal
+  import uk_pkg::*;
+#(
+    localparam int unsigned LogPorts = $clog2(NumPorts),
+    localparam int unsigned NumBoxes = NumPorts / 2,
+    localparam int unsigned StageM = LogPorts,
+    localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
+) (
+    input logic                                           clk_i,
+    input uk_flit_t   [ NumPorts-1:0]                     tx_fabric_flit_i,
+    input logic       [ NumPorts-1:0][NumVcs-1:0]         rx_pop_i,
+    input logic       [ NumPorts-1:0][NumVcs-1:0]         rx_blocked_i,
+    input logic       [ LogPorts:0][NumBoxes-1:0]         part_fabric_forced_i,
+    input logic       [ NumBoxes-1:0]                     fault_fabric_stagem_enable_i,
+    input logic       [ NumBoxes-1:0]                     fault_fabric_stage0_bypass_i,
+    input logic       [ NumBoxes-1:0]                     fault_fabric_stagem_fault_i,
+    input logic       [ LogPorts:0][NumPorts-1:0]         fault_fabric_dead_i,
+    input logic       [ NumPorts-1:0][GenWidth-1:0]       fault_fabric_gen_i,
+    input logic       [TimerWidth-1:0]                    csr_fabric_watchdog_limit_i,
+    input logic       [ AddrWidth-1:0]                    part_fabric_region_base_i,
+    input logic       [ AddrWidth-1:0]                    part_fabric_region_mask_i,
+    input logic       [DataWidth-1:0]                     watch_first_i,  // watched data words
+    input logic       [DataWidth-1:0]                     watch_second_i,
+    input logic       [ LogPorts-1:0]                     watch_port_i,
+    input logic                                           watch_vc_i
+);
+
+  function automatic int unsigned depth_of(input int unsigned vc);
+    return (vc == VcData) ? DataFifoDepth : AckFifoDepth;
+  endfunction
+
+  // Box of stage `stage` that carries link `label` (the label without bit `stage`)
+  function automatic int unsigned box_of(int unsigned stage, int unsigned label);
+    if (stage == StageM) begin
+      return label >> 1;
+    end
+    return ((label >> (stage + 1)) << stage) | (label & ((1 << stage) - 1));
+  endfunction
+
+  // RESET
+  logic init_q = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  // DEVICE
+  uk_link_rsp_t   [NumPorts-1:0]                  fabric_tx_rsp;
+  logic           [NumPorts-1:0][NumVcs-1:0]      fabric_tx_hold;
+  logic           [NumPorts-1:0]                  fabric_tx_resync;
+  uk_flit_t       [NumPorts-1:0]                  fabric_rx_flit;
+  uk_link_rsp_t   [NumPorts-1:0]                  rx_fabric_rsp;
+  logic           [NumPorts-1:0]                  fabric_fault_stale;
+  logic           [NumBoxes-1:0]                  fabric_all_stagem_active;
+  logic           [NumBoxes-1:0]                  fabric_all_stage0_active;
+  logic                                           fabric_fault_switch_done;
+  uk_link_event_t [LogPorts:0][NumPorts-1:0]      fabric_fault_event;
+  logic           [LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall;
+  logic           [LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow;
+  logic                                           fabric_part_drained;
+  logic           [NumPorts-1:0]                  fabric_part_mcast_present;
+
+  uk_fabric u_fabric (
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_n),
+      .tx_fabric_flit_i            (tx_fabric_flit_i),
+      .fabric_tx_rsp_o             (fabric_tx_rsp),
+      .fabric_tx_hold_o            (fabric_tx_hold),
+      .fabric_tx_resync_o          (fabric_tx_resync),
+      .fabric_rx_flit_o            (fabric_rx_flit),
+      .rx_fabric_rsp_i             (rx_fabric_rsp),
+      .part_fabric_forced_i        (part_fabric_forced_i),
+      .fault_fabric_stagem_enable_i(fault_fabric_stagem_enable_i),
+      .fault_fabric_stage0_bypass_i(fault_fabric_stage0_bypass_i),
+      .fault_fabric_dead_i         (fault_fabric_dead_i),
+      .fault_fabric_stagem_fault_i (fault_fabric_stagem_fault_i),
+      .fault_fabric_gen_i          (fault_fabric_gen_i),
+      .fabric_fault_stale_o        (fabric_fault_stale),
+      .fabric_all_stagem_active_o  (fabric_all_stagem_active),
+      .fabric_all_stage0_active_o  (fabric_all_stage0_active),
+      .fabric_fault_switch_done_o  (fabric_fault_switch_done),
+      .csr_fabric_watchdog_limit_i (csr_fabric_watchdog_limit_i),
+      .fabric_fault_event_o        (fabric_fault_event),
+      .fabric_csr_firewall_o       (fabric_csr_firewall),
+      .fabric_csr_overflow_o       (fabric_csr_overflow),
+      .part_fabric_region_base_i   (part_fabric_region_base_i),
+      .part_fabric_region_mask_i   (part_fabric_region_mask_i),
+      .fabric_part_drained_o       (fabric_part_drained),
+      .fabric_part_mcast_present_o (fabric_part_mcast_present)
+  );
+
+  // CONFIGURATION
+  // Partitions, stage-m enables and stage-0 bypasses are set at reset and held, so no
+  // switch sequence runs. Dead marks are free at every level that has them.
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      assume (part_fabric_forced_i == $past(part_fabric_forced_i));
+      assume (fault_fabric_stagem_enable_i == $past(fault_fabric_stagem_enable_i));
+      assume (fault_fabric_stage0_bypass_i == $past(fault_fabric_stage0_bypass_i));
+      assume (fault_fabric_stagem_fault_i == $past(fault_fabric_stagem_fault_i));
+      assume (watch_first_i == $past(watch_first_i));
+      assume (watch_second_i == $past(watch_second_i));
+      assume (watch_port_i == $past(watch_port_i));
+      assume (watch_vc_i == $past(watch_vc_i));
+    end
+  end
+
+  always_comb begin
+    assume (fault_fabric_dead_i[0] == '0);
+    assume (watch_first_i != '0 && watch_second_i != '0 && watch_first_i != watch_second_i);
+  end
+
+  // PORT SENDERS
+  // Every port obeys its credits, hold and resync and sends good framing.
+  logic [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] port_count_q;
+  logic [NumPorts-1:0]                              port_resync_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      port_resync_q <= '0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+          port_count_q[port][vc] <= CreditWidth'(depth_of(vc));
+        end
+      end
+    end else begin
+      port_resync_q <= fabric_tx_resync;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+          if (fabric_tx_resync[port]) begin
+            port_count_q[port][vc] <= '0;
+          end else if (port_resync_q[port]) begin
+            port_count_q[port][vc] <= CreditWidth'(depth_of(vc));
+          end else begin
+            port_count_q[port][vc] <= port_count_q[port][vc] -
+                CreditWidth'(tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == 1'(vc))) +
+                CreditWidth'(fabric_tx_rsp[port].credit[vc]);
+          end
+        end
+      end
+    end
+  end
+
+  // A port's counter drops at the end of the cycle its flit is on the link, a box's when
+  // the flit enters its output flop, so the link check takes the port's count less the
+  // flit it is sending.
+  logic [NumPorts-1:0][NumVcs-1:0][CreditWidth-1:0] port_credits;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+        port_credits[port][vc] = port_count_q[port][vc] -
+            CreditWidth'(tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == 1'(vc)));
+      end
+    end
+  end
+
+  logic [NumPorts-1:0][NumVcs-1:0] port_worm_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      port_worm_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+          if (tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == 1'(vc))) begin
+            port_worm_q[port][vc] <= !tx_fabric_flit_i[port].tail;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      uk_flit_t flit;
+      flit = tx_fabric_flit_i[port];
+      if (init_q || fabric_tx_resync[port] || port_resync_q[port]) begin
+        assume (!flit.valid);
+      end
+      if (flit.valid) begin
+        assume (port_count_q[port][flit.vc] != '0);
+        assume (flit.frame_parity == frame_parity(flit.vc, flit.head, flit.tail, flit.poison));
+        assume (!(flit.head && fabric_tx_hold[port][flit.vc] && !port_worm_q[port][flit.vc]));
+      end
+    end
+  end
+
+  // PORT RECEIVERS
+  logic [NumPorts-1:0][NumVcs-1:0][CountWidth-1:0] rx_count_q;
+  logic [NumPorts-1:0][NumVcs-1:0]                 rx_credit_q;
+  logic [NumPorts-1:0][NumVcs-1:0]                 rx_push;
+  logic [NumPorts-1:0][NumVcs-1:0]                 rx_pop;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+        rx_push[port][vc] = fabric_rx_flit[port].valid && (fabric_rx_flit[port].vc == 1'(vc));
+        rx_pop[port][vc] = (rx_count_q[port][vc] != '0) && rx_pop_i[port][vc];
+        rx_fabric_rsp[port].credit[vc] = rx_credit_q[port][vc];
+        rx_fabric_rsp[port].empty[vc] = rx_count_q[port][vc] == '0;
+        rx_fabric_rsp[port].blocked[vc] = rx_blocked_i[port][vc];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      rx_count_q  <= '0;
+      rx_credit_q <= '0;
+    end else begin
+      rx_credit_q <= rx_pop;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+          rx_count_q[port][vc] <= rx_count_q[port][vc] + CountWidth'(rx_push[port][vc]) -
+              CountWidth'(rx_pop[port][vc]);
+        end
+      end
+    end
+  end
+
+  // CREDIT CONSERVATION
+  // Every link from stage m down to the ejection links, with its sender's counter, the
+  // flit on it, the receiver's FIFO and the credit on its way back. A link is left out
+  // while it or the cycle before is dead and while its sender is in resync or has just
+  // left it.
+  logic [StageM:0][NumPorts-1:0] dead_q;
+
+  always_ff @(posedge clk_i) begin
+    dead_q <= fault_fabric_dead_i;
+  end
+
+  for (genvar level = 0; level <= StageM; level++) begin : g_level
+    for (genvar label = 0; label < NumPorts; label++) begin : g_label
+      localparam int unsigned Box = label / 2;
+      logic [NumVcs-1:0][CreditWidth-1:0] sender_count;
+      logic [NumVcs-1:0][CountWidth-1:0]  receiver_count;
+      logic                               sender_resync;
+      logic                               sender_resync_q;
+      logic                               link_live;
+      uk_flit_t                           flit;
+      uk_link_rsp_t                       rsp;
+
+      // SENDER
+      if (level == StageM) begin : g_sender_m
+        assign sender_count  = fabric_all_stagem_active[Box] ?
+            u_fabric.box_out_credit[StageM][label] : port_credits[label];
+        assign sender_resync = fabric_all_stagem_active[Box] ?
+            u_fabric.box_out_resync[StageM][label] : fabric_tx_resync[label];
+      end else begin : g_sender_box
+        assign sender_count  = u_fabric.box_out_credit[level][label];
+        assign sender_resync = u_fabric.box_out_resync[level][label];
+      end
+
+      // RECEIVER
+      if (level == 0) begin : g_receiver_port
+        assign receiver_count = rx_count_q[label];
+      end else if (level == 1) begin : g_receiver_0
+        assign receiver_count = fabric_all_stage0_active[Box] ?
+            u_fabric.box_in_count[0][label] : rx_count_q[label];
+      end else begin : g_receiver_box
+        assign receiver_count = u_fabric.box_in_count[level-1][label];
+      end
+
+      assign flit = u_fabric.link_flit[level][label];
+      assign rsp  = u_fabric.link_rsp[level][label];
+
+      // The resync of each possible sender is registered on its own, so a sender that
+      // takes over the link just after leaving resync is still exempt.
+      logic box_resync_q;
+
+      always_ff @(posedge clk_i) begin
+        box_resync_q <= u_fabric.box_out_resync[level][label];
+      end
+
+      if (level == StageM) begin : g_resync_m
+        assign sender_resync_q = fabric_all_stagem_active[Box] ? box_resync_q :
+            port_resync_q[label];
+      end else begin : g_resync_box
+        assign sender_resync_q = box_resync_q;
+      end
+
+      // Level 0 and the stage-0 side of level 1 exist only with that box in the path.
+      always_comb begin
+        link_live = !fault_fabric_dead_i[level][label] && !dead_q[level][label] &&
+            !sender_resync && !sender_resync_q;
+        if (level == 0) begin
+          link_live = link_live && fabric_all_stage0_active[Box];
+        end
+      end
+
+      for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+        always_comb begin
+          if (!init_q && link_live) begin
+            assert ((CountWidth + 1)'(sender_count[vc]) +
+                    (CountWidth + 1)'(flit.valid && (flit.vc == 1'(vc))) +
+                    (CountWidth + 1)'(receiver_count[vc]) + (CountWidth + 1)'(rsp.credit[vc]) ==
+                    (CountWidth + 1)'(depth_of(vc)));
+          end
+        end
+      end
+    end
+  end
+
+  // Injection links into stage-m boxes in the path
+  for (genvar port = 0; port < NumPorts; port++) begin : g_inject
+    localparam int unsigned Box = port / 2;
+    for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+      always_comb begin
+        if (!init_q && fabric_all_stagem_active[Box] && !fabric_tx_resync[port] &&
+            !port_resync_q[port]) begin
+          assert ((CountWidth + 1)'(port_count_q[port][vc]) +
+                  (CountWidth + 1)'(u_fabric.box_in_count[StageM][port][vc]) +
+                  (CountWidth + 1)'(fabric_tx_rsp[port].credit[vc]) ==
+                  (CountWidth + 1)'(depth_of(vc)));
+        end
+      end
+    end
+  end
+
+  // PARTITION BOUNDARY
+  // A head leaving a forced stage-i box keeps bit i of its link equal to bit i of its
+  // source.
+  for (genvar stage = 1; stage < StageM; stage++) begin : g_part
+    for (genvar label = 0; label < NumPorts; label++) begin : g_label
+      uk_flit_t   flit;
+      uk_header_t header;
+      assign flit   = u_fabric.link_flit[stage][label];
+      assign header = uk_header_t'(flit.data);
+      always_comb begin
+        if (!init_q && part_fabric_forced_i[stage][box_of(stage, label)] && flit.valid &&
+            flit.head) begin
+          assert (header.source[stage] == 1'(label >> stage));
+        end
+      end
+    end
+  end
+
+  // WATCHED PAIR
+  // Two distinct data words on one port and VC, each sent at most once, the first before
+  // the second. Each must reach every egress port at most once, only one of its packet's
+  // destinations, only inside its partition, and never behind the second on a port.
+  logic       [1:0][DataWidth-1:0] watch_data;
+  logic       [1:0]                injected_q;
+  uk_header_t                      worm_header_q;
+  uk_header_t [1:0]                watch_header_q;
+  logic       [1:0]                watch_inject;
+  logic       [1:0][NumPorts-1:0]  delivered_q;
+  logic       [1:0][NumPorts-1:0]  arrive;
+
+  assign watch_data = {watch_second_i, watch_first_i};
+
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == watch_vc_i) &&
+            (tx_fabric_flit_i[port].data == watch_data[index])) begin
+          assume (LogPorts'(port) == watch_port_i);
+          assume (!injected_q[index]);
+        end
+      end
+      watch_inject[index] = tx_fabric_flit_i[watch_port_i].valid &&
+          (tx_fabric_flit_i[watch_port_i].vc == watch_vc_i) &&
+          (tx_fabric_flit_i[watch_port_i].data == watch_data[index]);
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        arrive[index][port] = fabric_rx_flit[port].valid && (fabric_rx_flit[port].vc == watch_vc_i) &&
+            (fabric_rx_flit[port].data == watch_data[index]);
+      end
+    end
+    if (watch_inject[1]) begin
+      assume (injected_q[0]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      injected_q     <= '0;
+      worm_header_q  <= '0;
+      watch_header_q <= '0;
+      delivered_q    <= '0;
+    end else begin
+      if (tx_fabric_flit_i[watch_port_i].valid && tx_fabric_flit_i[watch_port_i].head &&
+          (tx_fabric_flit_i[watch_port_i].vc == watch_vc_i)) begin
+        worm_header_q <= uk_header_t'(tx_fabric_flit_i[watch_port_i].data);
+      end
+      for (int unsigned index = 0; index < 2; index++) begin
+        if (watch_inject[index]) begin
+          injected_q[index]     <= 1'b1;
+          watch_header_q[index] <= tx_fabric_flit_i[watch_port_i].head ?
+              uk_header_t'(tx_fabric_flit_i[watch_port_i].data) : worm_header_q;
+        end
+        delivered_q[index] <= delivered_q[index] | arrive[index];
+      end
+    end
+  end
+
+  // Destinations of a header: the subcube of dest under the broadcast mask for a data
+  // packet, dest alone otherwise
+  function automatic logic reaches(uk_header_t header, logic vc, int unsigned port);
+    logic [AddrWidth-1:0] mask;
+    mask = (header.pkt_type == PKT_DATA && vc == 1'(VcData)) ? header.bcast : '0;
+    return ((AddrWidth'(port) ^ header.dest) & ~mask & AddrWidth'(NumPorts - 1)) == '0;
+  endfunction
+
+  // Partition: bit i of the egress port equals bit i of the source wherever the stage-i
+  // box on the way is forced
+  function automatic logic in_partition(logic [LogPorts-1:0] source, logic path_bit,
+                                  logic [LogPorts-1:0] dest_port);
+    logic [LogPorts-1:0] label;
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned stage = 1; stage < StageM; stage++) begin
+      label = source;
+      label[0] = source[0] ^ path_bit;
+      for (int unsigned upper = stage + 1; upper < LogPorts; upper++) begin
+        label[upper] = dest_port[upper];
+      end
+      if (part_fabric_forced_i[stage][box_of(stage, label)] && (dest_port[stage] != source[stage])) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  always_comb begin
+    if (!init_q) begin
+      for (int unsigned index = 0; index < 2; index++) begin
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          if (arrive[index][port]) begin
+            assert (injected_q[index]);
+            assert (!delivered_q[index][port]);
+            assert (reaches(watch_header_q[index], watch_vc_i, port));
+            assert (in_partition(watch_port_i, watch_header_q[index].path &&
+                           fabric_all_stagem_active[watch_port_i/2],
+                           LogPorts'(port)));
+          end
+        end
+      end
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (arrive[0][port]) begin
+          assert (!delivered_q[1][port]);
+        end
+      end
+      cover (delivered_q[1] != '0 && delivered_q[0] != '0);
+    end
+  end
+
+endmodule

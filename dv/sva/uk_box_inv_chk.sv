@@ -1,0 +1,106 @@
+// Flit accounting, watched-flit delivery and firewall properties of uk_box.
+module uk_box_inv_chk
+  import uk_pkg::*;
+#(
+    localparam int unsigned NumSides = 2,
+    localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
+) (
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic         [StageWidth-1:0]                         stage_i,
+    input uk_flit_t     [  NumSides-1:0]                         in_flit_i,
+    input uk_flit_t     [  NumSides-1:0]                         out_flit_o,
+    input logic                                                  forced_i,
+    input logic         [  NumSides-1:0]                         in_dead_i,
+    input logic         [  NumSides-1:0]                         out_dead_i,
+    input logic         [  NumSides-1:0]                         out_resync_i,
+    input logic         [  NumSides-1:0]                         in_parity_error_o,
+    input logic         [  NumSides-1:0]                         in_misroute_o,
+    input logic         [  NumSides-1:0]                         in_firewall_drop_o,
+    input logic         [  NumSides-1:0][NumVcs-1:0][CountWidth-1:0] in_fifo_count_o
+);
+
+  // WATCH CHOICE
+  // The proof picks the watched flit freely. Here the next accepted flit is watched once
+  // the last one has left, and the preferred side alternates every cycle.
+  logic                            prefer_q;
+  logic [NumSides-1:0][NumVcs-1:0] pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_q <= 1'b0;
+    end else begin
+      prefer_q <= !prefer_q;
+    end
+  end
+
+  assign pick = prefer_q ? {{NumVcs{1'b1}}, {NumVcs{1'b0}}} : {{NumVcs{1'b0}}, {NumVcs{1'b1}}};
+
+  logic [NumSides-1:0][NumVcs-1:0] pop_legal;
+  logic [NumSides-1:0]             out_plain;
+  logic [NumSides-1:0]             out_explained;
+  logic [NumSides-1:0]             out_straight;
+  // Drain state and the check cycle feed only the proof's constraints and covers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumSides-1:0]             in_worm_open;
+  logic                            watch_busy;
+  logic                            watch_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumSides-1:0]             watch_expect;
+  logic [NumSides-1:0]             watch_match;
+
+  uk_box_watch u_watch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .stage_i           (stage_i),
+      .in_flit_i         (in_flit_i),
+      .out_flit_o        (out_flit_o),
+      .forced_i          (forced_i),
+      .in_dead_i         (in_dead_i),
+      .out_dead_i        (out_dead_i),
+      .out_resync_i      (out_resync_i),
+      .in_parity_error_o (in_parity_error_o),
+      .in_misroute_o     (in_misroute_o),
+      .in_firewall_drop_o(in_firewall_drop_o),
+      .in_fifo_count_o   (in_fifo_count_o),
+      .pick_i            (pick),
+      .pop_legal_o       (pop_legal),
+      .out_plain_o       (out_plain),
+      .out_explained_o   (out_explained),
+      .out_straight_o    (out_straight),
+      .in_worm_open_o    (in_worm_open),
+      .watch_busy_o      (watch_busy),
+      .watch_check_o     (watch_check),
+      .watch_expect_o    (watch_expect),
+      .watch_match_o     (watch_match)
+  );
+
+  // PROPERTIES
+  for (genvar side = 0; side < NumSides; side++) begin : g_side
+    for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+      a_pop_legal :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) pop_legal[side][vc]);
+    end
+
+    a_accounted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_plain[side] |-> out_explained[side]);
+
+    a_watched_delivered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        watch_expect[side] |-> watch_match[side]);
+
+    a_firewall_straight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (forced_i && out_plain[side]) |-> out_straight[side]);
+  end
+
+  c_watched_delivered :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(watch_expect & watch_match));
+
+endmodule
+
+// A hierarchical simulation build compiles this unit as a block of its own. The parent's
+// pass sees only the block's ports, so the bind is left to the block's pass.
+`ifndef UK_HIER_PARENT
+bind uk_box uk_box_inv_chk u_uk_box_inv_chk (.*);
+`endif
