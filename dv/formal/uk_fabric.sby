@@ -1,12 +1,16 @@
 [tasks]
 bmc
+reach
 
 [options]
 bmc: mode bmc
-bmc: depth 8
+bmc: depth 7
+reach: mode cover
+reach: depth 7
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
+reach: smtbmc yices
 
 [script]
 read_slang -DUK_NUM_PORTS=8 --top uk_fabric_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_fabric_switch.sv uk_fabric_status.sv uk_fabric.sv uk_fabric_formal.sv

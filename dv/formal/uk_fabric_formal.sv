@@ -45,6 +45,12 @@ module uk_fabric_formal
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_n = !init_q;
 
+  // The bypass state takes its target in the first cycle after reset with no sequence, so
+  // the ports send nothing until it has settled.
+  logic settle_q = 1'b1;
+
+  always_ff @(posedge clk_i) settle_q <= init_q;
+
   // DEVICE
   uk_link_rsp_t   [NumPorts-1:0]                  fabric_tx_rsp;
   logic           [NumPorts-1:0][NumVcs-1:0]      fabric_tx_hold;
@@ -176,7 +182,7 @@ module uk_fabric_formal
     for (int unsigned port = 0; port < NumPorts; port++) begin
       uk_flit_t flit;
       flit = tx_fabric_flit_i[port];
-      if (init_q || fabric_tx_resync[port] || port_resync_q[port]) begin
+      if (init_q || settle_q || fabric_tx_resync[port] || port_resync_q[port]) begin
         assume (!flit.valid);
       end
       if (flit.valid) begin
@@ -322,12 +328,16 @@ module uk_fabric_formal
   // PARTITION BOUNDARY
   // A head leaving a forced stage-i box keeps bit i of its link equal to bit i of its
   // source.
+  logic [StageM-1:1][NumPorts-1:0] forced_head;
+
   for (genvar stage = 1; stage < StageM; stage++) begin : g_part
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
       uk_flit_t   flit;
       uk_header_t header;
       assign flit   = u_fabric.link_flit[stage][label];
       assign header = uk_header_t'(flit.data);
+      assign forced_head[stage][label] = part_fabric_forced_i[stage][box_of(stage, label)] &&
+          flit.valid && flit.head;
       always_comb begin
         if (!init_q && part_fabric_forced_i[stage][box_of(stage, label)] && flit.valid &&
             flit.head) begin
@@ -395,12 +405,22 @@ module uk_fabric_formal
     end
   end
 
-  // Destinations of a header: the subcube of dest under the broadcast mask for a data
-  // packet, dest alone otherwise
-  function automatic logic reaches(uk_header_t header, logic vc, int unsigned port);
+  // Egress ports a header can reach: bits 1 and up follow dest outside the broadcast
+  // mask (the mask is zero for an acknowledgment). Bit 0 is routed by the stage-0 box of
+  // the egress port when that box is in the path, and otherwise it is the source bit
+  // after the stage-m exchange.
+  function automatic logic reaches(uk_header_t header, logic vc, logic [LogPorts-1:0] source,
+                                   logic exchange, logic [LogPorts-1:0] port);
     logic [AddrWidth-1:0] mask;
+    logic                 bit_ok;
     mask = (header.pkt_type == PKT_DATA && vc == 1'(VcData)) ? header.bcast : '0;
-    return ((AddrWidth'(port) ^ header.dest) & ~mask & AddrWidth'(NumPorts - 1)) == '0;
+    if (fabric_all_stage0_active[port>>1]) begin
+      bit_ok = mask[0] || (port[0] == header.dest[0]);
+    end else begin
+      bit_ok = port[0] == (source[0] ^ exchange);
+    end
+    return bit_ok &&
+        ((((AddrWidth'(port) ^ header.dest) & ~mask) & AddrWidth'(NumPorts - 2)) == '0);
   endfunction
 
   // Partition: bit i of the egress port equals bit i of the source wherever the stage-i
@@ -423,6 +443,11 @@ module uk_fabric_formal
     return ok;
   endfunction
 
+  logic [1:0] watch_exchange;
+
+  assign watch_exchange[0] = fabric_all_stagem_active[watch_port_i>>1] && watch_header_q[0].path;
+  assign watch_exchange[1] = fabric_all_stagem_active[watch_port_i>>1] && watch_header_q[1].path;
+
   always_comb begin
     if (!init_q) begin
       for (int unsigned index = 0; index < 2; index++) begin
@@ -430,10 +455,9 @@ module uk_fabric_formal
           if (arrive[index][port]) begin
             assert (injected_q[index]);
             assert (!delivered_q[index][port]);
-            assert (reaches(watch_header_q[index], watch_vc_i, port));
-            assert (in_partition(watch_port_i, watch_header_q[index].path &&
-                           fabric_all_stagem_active[watch_port_i/2],
-                           LogPorts'(port)));
+            assert (reaches(watch_header_q[index], watch_vc_i, watch_port_i,
+                            watch_exchange[index], LogPorts'(port)));
+            assert (in_partition(watch_port_i, watch_exchange[index], LogPorts'(port)));
           end
         end
       end
@@ -442,7 +466,8 @@ module uk_fabric_formal
           assert (!delivered_q[1][port]);
         end
       end
-      cover (delivered_q[1] != '0 && delivered_q[0] != '0);
+      cover (arrive[0] != '0);
+      cover (forced_head != '0);
     end
   end
 

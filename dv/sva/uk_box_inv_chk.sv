@@ -20,6 +20,17 @@ module uk_box_inv_chk
     input logic         [  NumSides-1:0][NumVcs-1:0][CountWidth-1:0] in_fifo_count_o
 );
 
+  // Start-up values before the first reset are no state of the design, so the checks
+  // start at the first clock edge seen in reset. The flag's own start-up value is the
+  // point of it, so it is initialized.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+  /* verilator lint_on PROCASSINIT */
+
   // WATCH CHOICE
   // The proof picks the watched flit freely. Here the next accepted flit is watched once
   // the last one has left, and the preferred side alternates every cycle.
@@ -79,23 +90,23 @@ module uk_box_inv_chk
   for (genvar side = 0; side < NumSides; side++) begin : g_side
     for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
       a_pop_legal :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) pop_legal[side][vc]);
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) pop_legal[side][vc]);
     end
 
     a_accounted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) out_plain[side] |-> out_explained[side]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) out_plain[side] |-> out_explained[side]);
 
     a_watched_delivered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
         watch_expect[side] |-> watch_match[side]);
 
     a_firewall_straight :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
         (forced_i && out_plain[side]) |-> out_straight[side]);
   end
 
   c_watched_delivered :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) |(watch_expect & watch_match));
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) |(watch_expect & watch_match));
 
 endmodule
 

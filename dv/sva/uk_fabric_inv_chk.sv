@@ -26,6 +26,17 @@ module uk_fabric_inv_chk
     input logic [NumBoxes-1:0] stage0_connect
 );
 
+  // Start-up values before the first reset are no state of the design, so the checks
+  // start at the first clock edge seen in reset. The flag's own start-up value is the
+  // point of it, so it is initialized.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) reset_seen <= 1'b1;
+  end
+  /* verilator lint_on PROCASSINIT */
+
   function automatic int unsigned depth_of(input int unsigned vc);
     return (vc == VcData) ? DataFifoDepth : AckFifoDepth;
   endfunction
@@ -96,7 +107,7 @@ module uk_fabric_inv_chk
             int'(box_in_count[level-1][label][vc]) + int'(link_rsp[level][label].credit[vc]);
 
         a_link_conserve :
-        assert property (@(posedge clk_i) disable iff (!rst_ni || !credit_check_enable)
+        assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
             live |-> (total == depth_of(vc)));
       end
     end
@@ -112,7 +123,7 @@ module uk_fabric_inv_chk
       assign header = uk_header_t'(flit.data);
 
       a_forced_keeps_bit :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
           (part_fabric_forced_i[stage][box_of(stage, label)] && flit.valid && flit.head) |->
           (header.source[stage] == 1'((label >> stage) & 1)));
     end
