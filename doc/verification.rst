@@ -543,3 +543,250 @@ pass. PC-2 and PC-3 first failed on two questions the specification left open, w
 ``doc/interface.rst`` now settles: only a packet's own timer expiries count towards its
 retry limit, and a multicast copy sent in the unicast space carries a mark so that it
 leaves the egress as multicast.
+
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on one ``uk_box`` and on ``uk_fabric``, both at 8 ports
+(``-DUK_NUM_PORTS=8``). The harnesses are in ``dv/formal`` and read the RTL through
+``read_slang``. Yosys takes only immediate assertions there, so each harness states its
+properties as plain expressions checked every cycle. The same properties are written as
+concurrent SVA in two bound checkers, ``dv/sva/uk_box_inv_chk.sv`` and
+``dv/sva/uk_fabric_inv_chk.sv``, which are listed in ``dv/sva/sva.f`` and so run in every
+top-level test of ``make test``. Every task must end in PASS. A counterexample, an
+undecided or unknown result, an error or a missing tool fails the target.
+
+Box harness
+-----------
+
+``uk_box_formal`` drives one box with a reset in the first cycle and none after. Stage and
+box number are free constants, so one run covers every box of an 8-port fabric (stages 0
+to 3, stage 3 being stage m). Every other input is free in every cycle, constrained only
+by these rules of the specification:
+
+* Each input link has a sender that spends one credit per flit. While the link is dead
+  the sender may put anything on it. From the cycle after the mark falls it is in resync
+  and sends nothing until the box reports both FIFOs empty with the link idle for two
+  cycles, and then it starts full (Fabric, Dead links). A flit whose framing parity fails
+  is lost with its credit.
+* Each output link ends in a credited FIFO of the box's depth that pops at will, with a
+  free blocked bit. A dead output's receiver ignores the link, flushes one entry a cycle
+  and returns no credit.
+* ``out_resync_i`` is free, but it is high from the cycle after an output's dead mark
+  falls until the receiver is quiet, and it falls only after two quiet cycles, as the
+  fabric drives it.
+* ``forced_i`` changes only while the box is drained (Interchange box, Partition
+  firewall).
+* Dead marks, holds, watchdog limit, generations, flit contents and framing are free.
+
+The watched flit is tracked by ``uk_box_watch`` (``dv/sva``), which sees only the box's
+ports. A pop is not visible at the ports, so it is worked out from the FIFO occupancy:
+the pop of cycle t is the occupancy at t plus the push at t less the occupancy at t+1. A
+shadow queue per input and VC runs one cycle behind the FIFO and holds, for every entry,
+the outputs it may go to (from the header by the routing rules, and from the worm's head
+for a body), a drop mark and a watch mark. The drop mark is set for a head that raised a
+parity, misroute or firewall event and for a body of such a worm or with no open worm.
+The watched flit is any accepted flit for which the free input ``pick_i`` is high. Its
+outputs are exempt from delivery once a dead input, a dead output or a resync of that
+output has been seen since its worm's head arrived.
+
+* Credit conservation, each input link and VC: sender credits, FIFO entries, the credit
+  on its way back and credits lost to framing errors add up to the depth, outside a dead
+  mark and the resync after it.
+* Credit conservation, each output link and VC: box credits, the flit in the output flop,
+  receiver entries and the credit on its way back add up to the depth, outside a dead
+  mark, the cycle after it, its resync and the cycle after the resync.
+* The occupancy moves by the push less 0 or 1 each cycle.
+* Accounting: every flit on an output, except the box's own aborted tails, is an entry
+  popped in the cycle before, not marked for dropping, whose outputs include that one.
+* Delivery: in the cycle after the watched flit leaves its FIFO, every output it may go
+  to and that is not exempt carries it, with the same VC, head, tail, data and poison
+  (poison set for a body with bad data parity).
+* Firewall: while ``forced_i`` is high, every flit on output k is explained by a pop of
+  input k.
+
+Because the watched flit is any flit, accounting and delivery together give
+exactly-once delivery and order per input and VC: a flit leaves in the cycle after its
+own pop and in no other cycle, and the shadow queue pops in arrival order, so a flit that
+left out of order, twice or never would fail one of the two.
+
+Fabric harness
+--------------
+
+``uk_fabric_formal`` connects every port to a sender that obeys its credits, hold and
+resync and sends good framing, and to a receiver FIFO that pops at will. Partition
+masks, stage-m enables, stage-m faults and stage-0 bypasses are free at reset and held
+after it, so no switch sequence runs. Ports send nothing in the first two cycles, while
+the bypass state takes its target. Dead marks at levels 1 to m, generations, watchdog
+limit and region are free in every cycle.
+
+* Credit conservation on every link from level m to the ejection links and on the
+  injection links into stage-m boxes in the path, per VC, with the sender that is
+  selected at the time (box or port) and the receiver (box FIFO or port FIFO). A link is
+  exempt while it is dead, in the cycle after, and while its sender is in resync or has
+  just left it.
+* Partition: a head leaving a forced stage-i box keeps bit i of its link equal to bit i of
+  its source.
+* Watched pair: two distinct nonzero data words on one port and VC, each sent at most
+  once and the first before the second. Each reaches an egress port at most once, only a
+  port that its header can reach by the routing rules (bit 0 from the stage-0 box when it
+  is in the path, otherwise from the source after the stage-m exchange), only a port
+  inside its partition (equal in bit i wherever the stage-i box on its way is forced),
+  and the first never reaches a port after the second.
+
+Each harness also has reachability covers, run as their own task (``reach``), which must
+all be hit. In the box the watched flit is delivered on both outputs, delivered while
+the box is forced, and dropped. In the fabric the first watched word reaches an egress
+port (at cycle 6) and a head leaves a forced box (at cycle 4).
+
+Results
+-------
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - engine
+     - depth
+     - result
+     - run time
+   * - credit conservation, both input links, per VC
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc pdr
+     - unbounded
+     - proved
+     - 14 s (task ``credits``, with the next two)
+   * - credit conservation, both output links, per VC
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc pdr
+     - unbounded
+     - proved
+     - in ``credits``
+   * - FIFO occupancy moves by the push less 0 or 1
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc pdr
+     - unbounded
+     - proved
+     - in ``credits``
+   * - accounting of every output flit (exactly once)
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc bmc3
+     - 11 cycles from reset
+     - no counterexample
+     - 89 s (task ``delivery``, with the next two)
+   * - watched-flit delivery (exactly once, in order)
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc bmc3
+     - 11 cycles from reset
+     - no counterexample
+     - in ``delivery``
+   * - firewall: a forced box sends input k only to output k
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc bmc3
+     - 11 cycles from reset
+     - no counterexample
+     - in ``delivery``
+   * - reachability covers
+     - ``uk_box``
+     - 8 ports
+     - smtbmc yices
+     - 11 cycles
+     - all reached by cycle 3
+     - 3 s (task ``reach``)
+   * - credit conservation on every link, per VC
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - no counterexample
+     - 79 s (task ``bmc``, with the next three)
+   * - a head leaving a forced box keeps its source bit
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - no counterexample
+     - in ``bmc``
+   * - watched pair: at most once per port, only reachable ports, only inside the
+       partition
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - no counterexample
+     - in ``bmc``
+   * - watched pair: order per egress port
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - vacuous at this depth (the second word cannot reach a port by cycle 6)
+     - in ``bmc``
+   * - reachability covers
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - smtbmc yices
+     - 7 cycles
+     - all reached by cycle 6
+     - 64 s (task ``reach``)
+
+The run times are from one ``make formal`` on a shared 8-core machine under a load
+average of about 11. The whole target took 2 min 25 s, and 3 min 19 s under
+``taskset -c 0,1``, so it fits the CI budget of about 5 minutes on 2 cores.
+
+Depths and what did not close
+-----------------------------
+
+* Credit conservation closes unbounded with abc pdr in seconds, because the counters,
+  occupancies and the harness's partner models relate by plain arithmetic.
+* The box's accounting, delivery and firewall properties are bounded. abc pdr ran for
+  5 minutes on them without closing any, because an inductive proof needs the relation
+  between each shadow-queue entry and the header stored in the matching FIFO slot.
+  k-induction was not tried. Each further cycle of bmc3 costs about twice the one before
+  (the 12th cycle alone took more than 2 minutes), so 11 cycles is the depth that fits
+  the budget beside the fabric. In 11 cycles a data FIFO can fill and drain and a worm of
+  up to 8 flits can cross, both outputs can be dead, revived and resynchronized, and the
+  watched flit can be the last of four entries.
+* The fabric is bounded at 7 cycles. Its 8th cycle did not finish in more than 3 minutes
+  with either bmc3 or smtbmc with yices. A flit needs two cycles per box, so within 7
+  cycles only a packet through a bypassed stage-m box and a bypassed stage-0 box reaches
+  an egress port, and the order check of the watched pair is never exercised. The
+  fabric's properties are therefore weak. Delivery and order rest mainly on the box
+  proof, which covers every box of the fabric, and on the box checker, which runs on all
+  224 boxes in every top-level test.
+
+Known limits of the harnesses
+-----------------------------
+
+* The box's output links are never corrupted, so the watchdog's credit reload is never
+  taken in the proof. A deliberate test bug that reloads one credit too many on a reload
+  in the sending cycle was not caught. Credits lost on an input link are modelled.
+* Progress is not proved. A flit that never leaves its FIFO breaks no property.
+* An output that saw a dead mark or a resync since the watched flit's worm began is
+  exempt from delivery for that flit, which is coarser than the purge rules.
+* Output flits equal to an aborted tail (head 0, tail 1, poison 1, data 0) are left out of
+  the accounting, including a real poisoned tail with zero data.
+* The fabric holds partitions, stage-m enables and stage-0 bypasses fixed after reset, so
+  the switch sequences and a firewall mask change are not covered. Its ports send good
+  framing.
+* In simulation the watched flit is the next accepted flit once the last one has left,
+  with the preferred input alternating every cycle. The fabric checker checks
+  conservation only on links between two boxes, because the ports' counters are inside
+  the port units, and it leaves a link out after a parity, overflow or watchdog event
+  until it is next empty with its credits home, because tests corrupt links on purpose.
+  It also honours ``uk_fabric_chk.credit_check_enable``. The watched pair of the fabric
+  proof has no simulation form, because simulated data words are not unique.
+
+Four deliberate test bugs were applied to copies of the RTL to check that the proofs can
+fail. A route swap in ``uk_box_in`` and a broadcast flit sent on one output without its
+pop in ``uk_box`` failed the accounting at cycles 3 and 4. A data FIFO that refuses its
+4th entry failed credit conservation at cycle 6. The reload bug above passed, for the
+reason given.
