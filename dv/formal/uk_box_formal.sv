@@ -8,20 +8,20 @@ module uk_box_formal
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
-    input logic                                          clk_i,
-    input logic            [StageWidth-1:0]              stage_i,
-    input logic            [ AddrWidth-1:0]              box_index_i,
-    input uk_flit_t        [  NumSides-1:0]              in_flit_i,
-    input logic                                          forced_i,
-    input logic            [  NumSides-1:0]              in_dead_i,
-    input logic            [  NumSides-1:0]              out_dead_i,
-    input logic            [  NumSides-1:0][NumVcs-1:0]  out_hold_i,
-    input logic            [  NumSides-1:0]              out_resync_i,
-    input logic            [TimerWidth-1:0]              watchdog_limit_i,
-    input logic            [  NumSides-1:0][GenWidth-1:0] in_gen_i,
-    input logic            [  NumSides-1:0][NumVcs-1:0]  rx_pop_i,  // downstream FIFO pops
-    input logic            [  NumSides-1:0][NumVcs-1:0]  rx_blocked_i,
-    input logic            [  NumSides-1:0][NumVcs-1:0]  pick_i
+    input logic                                    clk_i,
+    input logic     [StageWidth-1:0]               stage_i,
+    input logic     [ AddrWidth-1:0]               box_index_i,
+    input uk_flit_t [  NumSides-1:0]               in_flit_i,
+    input logic                                    forced_i,
+    input logic     [  NumSides-1:0]               in_dead_i,
+    input logic     [  NumSides-1:0]               out_dead_i,
+    input logic     [  NumSides-1:0][  NumVcs-1:0] out_hold_i,
+    input logic     [  NumSides-1:0]               out_resync_i,
+    input logic     [TimerWidth-1:0]               watchdog_limit_i,
+    input logic     [  NumSides-1:0][GenWidth-1:0] in_gen_i,
+    input logic     [  NumSides-1:0][  NumVcs-1:0] rx_pop_i,          // downstream FIFO pops
+    input logic     [  NumSides-1:0][  NumVcs-1:0] rx_blocked_i,
+    input logic     [  NumSides-1:0][  NumVcs-1:0] pick_i
 );
 
   function automatic int unsigned depth_of(input int unsigned vc);
@@ -37,18 +37,18 @@ module uk_box_formal
   assign rst_n = !init_q;
 
   // DEVICE
-  uk_link_rsp_t [NumSides-1:0]                               in_rsp;
-  uk_flit_t     [NumSides-1:0]                               out_flit;
-  uk_link_rsp_t [NumSides-1:0]                               out_rsp;
-  logic         [NumSides-1:0]                               in_parity_error;
-  logic         [NumSides-1:0]                               in_misroute;
-  logic         [NumSides-1:0]                               in_overflow;
-  logic         [NumSides-1:0]                               in_firewall_drop;
-  logic         [NumSides-1:0]                               out_watchdog;
-  logic         [NumSides-1:0][NumVcs-1:0]                   out_worm_open;
-  logic         [NumSides-1:0][NumVcs-1:0]                   out_credits_home;
-  logic         [NumSides-1:0]                               in_mcast_present;
-  logic         [NumSides-1:0]                               in_stale;
+  uk_link_rsp_t [NumSides-1:0]                              in_rsp;
+  uk_flit_t     [NumSides-1:0]                              out_flit;
+  uk_link_rsp_t [NumSides-1:0]                              out_rsp;
+  logic         [NumSides-1:0]                              in_parity_error;
+  logic         [NumSides-1:0]                              in_misroute;
+  logic         [NumSides-1:0]                              in_overflow;
+  logic         [NumSides-1:0]                              in_firewall_drop;
+  logic         [NumSides-1:0]                              out_watchdog;
+  logic         [NumSides-1:0][NumVcs-1:0]                  out_worm_open;
+  logic         [NumSides-1:0][NumVcs-1:0]                  out_credits_home;
+  logic         [NumSides-1:0]                              in_mcast_present;
+  logic         [NumSides-1:0]                              in_stale;
   logic         [NumSides-1:0][NumVcs-1:0][ CountWidth-1:0] in_fifo_count;
   logic         [NumSides-1:0][NumVcs-1:0][CreditWidth-1:0] out_credit_count;
 
@@ -98,7 +98,6 @@ module uk_box_formal
       .stage_i           (stage_i),
       .in_flit_i         (in_flit_i),
       .out_flit_o        (out_flit),
-      .forced_i          (forced_i),
       .in_dead_i         (in_dead_i),
       .out_dead_i        (out_dead_i),
       .out_resync_i      (out_resync_i),
@@ -171,8 +170,7 @@ module uk_box_formal
       sender_live[side] = !in_dead_i[side] && !sender_dead_q[side] && !sender_revive_q[side];
       sender_quiet[side] = (in_rsp[side].empty == '1) && !in_flit_i[side].valid;
       sender_frame_bad[side] = in_flit_i[side].frame_parity != frame_parity(
-          in_flit_i[side].vc, in_flit_i[side].head, in_flit_i[side].tail, in_flit_i[side].poison
-      );
+          in_flit_i[side].vc, in_flit_i[side].head, in_flit_i[side].tail, in_flit_i[side].poison);
       for (int unsigned vc = 0; vc < NumVcs; vc++) begin
         sender_send[side][vc] = in_flit_i[side].valid && (in_flit_i[side].vc == 1'(vc));
       end

@@ -7,23 +7,23 @@ module uk_fabric_formal
     localparam int unsigned StageM = LogPorts,
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
-    input logic                                           clk_i,
-    input uk_flit_t   [ NumPorts-1:0]                     tx_fabric_flit_i,
-    input logic       [ NumPorts-1:0][NumVcs-1:0]         rx_pop_i,
-    input logic       [ NumPorts-1:0][NumVcs-1:0]         rx_blocked_i,
-    input logic       [ LogPorts:0][NumBoxes-1:0]         part_fabric_forced_i,
-    input logic       [ NumBoxes-1:0]                     fault_fabric_stagem_enable_i,
-    input logic       [ NumBoxes-1:0]                     fault_fabric_stage0_bypass_i,
-    input logic       [ NumBoxes-1:0]                     fault_fabric_stagem_fault_i,
-    input logic       [ LogPorts:0][NumPorts-1:0]         fault_fabric_dead_i,
-    input logic       [ NumPorts-1:0][GenWidth-1:0]       fault_fabric_gen_i,
-    input logic       [TimerWidth-1:0]                    csr_fabric_watchdog_limit_i,
-    input logic       [ AddrWidth-1:0]                    part_fabric_region_base_i,
-    input logic       [ AddrWidth-1:0]                    part_fabric_region_mask_i,
-    input logic       [DataWidth-1:0]                     watch_first_i,  // watched data words
-    input logic       [DataWidth-1:0]                     watch_second_i,
-    input logic       [ LogPorts-1:0]                     watch_port_i,
-    input logic                                           watch_vc_i
+    input logic clk_i,
+    input uk_flit_t [NumPorts-1:0] tx_fabric_flit_i,
+    input logic [NumPorts-1:0][NumVcs-1:0] rx_pop_i,
+    input logic [NumPorts-1:0][NumVcs-1:0] rx_blocked_i,
+    input logic [LogPorts:0][NumBoxes-1:0] part_fabric_forced_i,
+    input logic [NumBoxes-1:0] fault_fabric_stagem_enable_i,
+    input logic [NumBoxes-1:0] fault_fabric_stage0_bypass_i,
+    input logic [NumBoxes-1:0] fault_fabric_stagem_fault_i,
+    input logic [LogPorts:0][NumPorts-1:0] fault_fabric_dead_i,
+    input logic [NumPorts-1:0][GenWidth-1:0] fault_fabric_gen_i,
+    input logic [TimerWidth-1:0] csr_fabric_watchdog_limit_i,
+    input logic [AddrWidth-1:0] part_fabric_region_base_i,
+    input logic [AddrWidth-1:0] part_fabric_region_mask_i,
+    input logic [DataWidth-1:0] watch_first_i,  // watched data words
+    input logic [DataWidth-1:0] watch_second_i,
+    input logic [LogPorts-1:0] watch_port_i,
+    input logic watch_vc_i
 );
 
   function automatic int unsigned depth_of(input int unsigned vc);
@@ -52,20 +52,20 @@ module uk_fabric_formal
   always_ff @(posedge clk_i) settle_q <= init_q;
 
   // DEVICE
-  uk_link_rsp_t   [NumPorts-1:0]                  fabric_tx_rsp;
-  logic           [NumPorts-1:0][NumVcs-1:0]      fabric_tx_hold;
-  logic           [NumPorts-1:0]                  fabric_tx_resync;
-  uk_flit_t       [NumPorts-1:0]                  fabric_rx_flit;
-  uk_link_rsp_t   [NumPorts-1:0]                  rx_fabric_rsp;
-  logic           [NumPorts-1:0]                  fabric_fault_stale;
-  logic           [NumBoxes-1:0]                  fabric_all_stagem_active;
-  logic           [NumBoxes-1:0]                  fabric_all_stage0_active;
-  logic                                           fabric_fault_switch_done;
-  uk_link_event_t [LogPorts:0][NumPorts-1:0]      fabric_fault_event;
-  logic           [LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall;
-  logic           [LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow;
-  logic                                           fabric_part_drained;
-  logic           [NumPorts-1:0]                  fabric_part_mcast_present;
+  uk_link_rsp_t   [NumPorts-1:0]                    fabric_tx_rsp;
+  logic           [NumPorts-1:0][  NumVcs-1:0]      fabric_tx_hold;
+  logic           [NumPorts-1:0]                    fabric_tx_resync;
+  uk_flit_t       [NumPorts-1:0]                    fabric_rx_flit;
+  uk_link_rsp_t   [NumPorts-1:0]                    rx_fabric_rsp;
+  logic           [NumPorts-1:0]                    fabric_fault_stale;
+  logic           [NumBoxes-1:0]                    fabric_all_stagem_active;
+  logic           [NumBoxes-1:0]                    fabric_all_stage0_active;
+  logic                                             fabric_fault_switch_done;
+  uk_link_event_t [  LogPorts:0][NumPorts-1:0]      fabric_fault_event;
+  logic           [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall;
+  logic           [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow;
+  logic                                             fabric_part_drained;
+  logic           [NumPorts-1:0]                    fabric_part_mcast_present;
 
   uk_fabric u_fabric (
       .clk_i                       (clk_i),
@@ -240,13 +240,13 @@ module uk_fabric_formal
   for (genvar level = 0; level <= StageM; level++) begin : g_level
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
       localparam int unsigned Box = label / 2;
-      logic [NumVcs-1:0][CreditWidth-1:0] sender_count;
-      logic [NumVcs-1:0][CountWidth-1:0]  receiver_count;
-      logic                               sender_resync;
-      logic                               sender_resync_q;
-      logic                               link_live;
-      uk_flit_t                           flit;
-      uk_link_rsp_t                       rsp;
+      logic         [NumVcs-1:0][CreditWidth-1:0] sender_count;
+      logic         [NumVcs-1:0][ CountWidth-1:0] receiver_count;
+      logic                                       sender_resync;
+      logic                                       sender_resync_q;
+      logic                                       link_live;
+      uk_flit_t                                   flit;
+      uk_link_rsp_t                               rsp;
 
       // SENDER
       if (level == StageM) begin : g_sender_m
@@ -334,13 +334,15 @@ module uk_fabric_formal
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
       uk_flit_t   flit;
       uk_header_t header;
-      assign flit   = u_fabric.link_flit[stage][label];
+      assign flit = u_fabric.link_flit[stage][label];
       assign header = uk_header_t'(flit.data);
-      assign forced_head[stage][label] = part_fabric_forced_i[stage][box_of(stage, label)] &&
-          flit.valid && flit.head;
+      assign forced_head[stage][label] = part_fabric_forced_i[stage][box_of(
+          stage, label
+      )] && flit.valid && flit.head;
       always_comb begin
-        if (!init_q && part_fabric_forced_i[stage][box_of(stage, label)] && flit.valid &&
-            flit.head) begin
+        if (!init_q && part_fabric_forced_i[stage][box_of(
+                stage, label
+            )] && flit.valid && flit.head) begin
           assert (header.source[stage] == 1'(label >> stage));
         end
       end
@@ -356,8 +358,8 @@ module uk_fabric_formal
   uk_header_t                      worm_header_q;
   uk_header_t [1:0]                watch_header_q;
   logic       [1:0]                watch_inject;
-  logic       [1:0][NumPorts-1:0]  delivered_q;
-  logic       [1:0][NumPorts-1:0]  arrive;
+  logic       [1:0][ NumPorts-1:0] delivered_q;
+  logic       [1:0][ NumPorts-1:0] arrive;
 
   assign watch_data = {watch_second_i, watch_first_i};
 
@@ -396,7 +398,7 @@ module uk_fabric_formal
       end
       for (int unsigned index = 0; index < 2; index++) begin
         if (watch_inject[index]) begin
-          injected_q[index]     <= 1'b1;
+          injected_q[index] <= 1'b1;
           watch_header_q[index] <= tx_fabric_flit_i[watch_port_i].head ?
               uk_header_t'(tx_fabric_flit_i[watch_port_i].data) : worm_header_q;
         end
@@ -426,7 +428,7 @@ module uk_fabric_formal
   // Partition: bit i of the egress port equals bit i of the source wherever the stage-i
   // box on the way is forced
   function automatic logic in_partition(logic [LogPorts-1:0] source, logic path_bit,
-                                  logic [LogPorts-1:0] dest_port);
+                                        logic [LogPorts-1:0] dest_port);
     logic [LogPorts-1:0] label;
     logic ok;
     ok = 1'b1;
@@ -436,7 +438,9 @@ module uk_fabric_formal
       for (int unsigned upper = stage + 1; upper < LogPorts; upper++) begin
         label[upper] = dest_port[upper];
       end
-      if (part_fabric_forced_i[stage][box_of(stage, label)] && (dest_port[stage] != source[stage])) begin
+      if (part_fabric_forced_i[stage][box_of(
+              stage, label
+          )] && (dest_port[stage] != source[stage])) begin
         ok = 1'b0;
       end
     end
@@ -455,8 +459,13 @@ module uk_fabric_formal
           if (arrive[index][port]) begin
             assert (injected_q[index]);
             assert (!delivered_q[index][port]);
-            assert (reaches(watch_header_q[index], watch_vc_i, watch_port_i,
-                            watch_exchange[index], LogPorts'(port)));
+            assert (reaches(
+                watch_header_q[index],
+                watch_vc_i,
+                watch_port_i,
+                watch_exchange[index],
+                LogPorts'(port)
+            ));
             assert (in_partition(watch_port_i, watch_exchange[index], LogPorts'(port)));
           end
         end

@@ -2,22 +2,22 @@
 module uk_box_inv_chk
   import uk_pkg::*;
 #(
-    localparam int unsigned NumSides = 2,
+    localparam int unsigned NumSides   = 2,
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
-    input logic         [StageWidth-1:0]                         stage_i,
-    input uk_flit_t     [  NumSides-1:0]                         in_flit_i,
-    input uk_flit_t     [  NumSides-1:0]                         out_flit_o,
+    input logic     [StageWidth-1:0]                             stage_i,
+    input uk_flit_t [  NumSides-1:0]                             in_flit_i,
+    input uk_flit_t [  NumSides-1:0]                             out_flit_o,
     input logic                                                  forced_i,
-    input logic         [  NumSides-1:0]                         in_dead_i,
-    input logic         [  NumSides-1:0]                         out_dead_i,
-    input logic         [  NumSides-1:0]                         out_resync_i,
-    input logic         [  NumSides-1:0]                         in_parity_error_o,
-    input logic         [  NumSides-1:0]                         in_misroute_o,
-    input logic         [  NumSides-1:0]                         in_firewall_drop_o,
-    input logic         [  NumSides-1:0][NumVcs-1:0][CountWidth-1:0] in_fifo_count_o
+    input logic     [  NumSides-1:0]                             in_dead_i,
+    input logic     [  NumSides-1:0]                             out_dead_i,
+    input logic     [  NumSides-1:0]                             out_resync_i,
+    input logic     [  NumSides-1:0]                             in_parity_error_o,
+    input logic     [  NumSides-1:0]                             in_misroute_o,
+    input logic     [  NumSides-1:0]                             in_firewall_drop_o,
+    input logic     [  NumSides-1:0][NumVcs-1:0][CountWidth-1:0] in_fifo_count_o
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -66,7 +66,6 @@ module uk_box_inv_chk
       .stage_i           (stage_i),
       .in_flit_i         (in_flit_i),
       .out_flit_o        (out_flit_o),
-      .forced_i          (forced_i),
       .in_dead_i         (in_dead_i),
       .out_dead_i        (out_dead_i),
       .out_resync_i      (out_resync_i),

@@ -2,37 +2,36 @@
 module uk_box_watch
   import uk_pkg::*;
 #(
-    localparam int unsigned NumSides = 2,
-    localparam int unsigned LogPorts = $clog2(NumPorts),
+    localparam int unsigned NumSides   = 2,
+    localparam int unsigned LogPorts   = $clog2(NumPorts),
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
-    input logic                                                  clk_i,
-    input logic                                                  rst_ni,
-    input logic         [StageWidth-1:0]                         stage_i,
-    input uk_flit_t     [  NumSides-1:0]                         in_flit_i,
-    input uk_flit_t     [  NumSides-1:0]                         out_flit_o,
-    input logic                                                  forced_i,
-    input logic         [  NumSides-1:0]                         in_dead_i,
-    input logic         [  NumSides-1:0]                         out_dead_i,
-    input logic         [  NumSides-1:0]                         out_resync_i,
-    input logic         [  NumSides-1:0]                         in_parity_error_o,
-    input logic         [  NumSides-1:0]                         in_misroute_o,
-    input logic         [  NumSides-1:0]                         in_firewall_drop_o,
-    input logic         [  NumSides-1:0][NumVcs-1:0][CountWidth-1:0] in_fifo_count_o,
-    input logic         [  NumSides-1:0][NumVcs-1:0]             pick_i,  // watch this arrival
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [StageWidth-1:0] stage_i,
+    input uk_flit_t [NumSides-1:0] in_flit_i,
+    input uk_flit_t [NumSides-1:0] out_flit_o,
+    input logic [NumSides-1:0] in_dead_i,
+    input logic [NumSides-1:0] out_dead_i,
+    input logic [NumSides-1:0] out_resync_i,
+    input logic [NumSides-1:0] in_parity_error_o,
+    input logic [NumSides-1:0] in_misroute_o,
+    input logic [NumSides-1:0] in_firewall_drop_o,
+    input logic [NumSides-1:0][NumVcs-1:0][CountWidth-1:0] in_fifo_count_o,
+    input logic [NumSides-1:0][NumVcs-1:0] pick_i,  // watch this arrival
 
     // POP AND ACCOUNTING
-    output logic [NumSides-1:0][NumVcs-1:0] pop_legal_o,  // occupancy moved by push less 0 or 1
-    output logic [NumSides-1:0]             out_plain_o,  // output flit that is no aborted tail
+    output logic [NumSides-1:0][NumVcs-1:0] pop_legal_o,      // occupancy moved by push less 0 or 1
+    output logic [NumSides-1:0]             out_plain_o,      // output flit that is no aborted tail
     output logic [NumSides-1:0]             out_explained_o,  // a pop last cycle routed here
-    output logic [NumSides-1:0]             out_straight_o,  // explained by the same-side input
-    output logic [NumSides-1:0]             in_worm_open_o,  // input worm open on either VC
+    output logic [NumSides-1:0]             out_straight_o,   // explained by the same-side input
+    output logic [NumSides-1:0]             in_worm_open_o,   // input worm open on either VC
 
     // WATCHED FLIT
     output logic                watch_busy_o,
-    output logic                watch_check_o,  // watched flit left its FIFO last cycle
+    output logic                watch_check_o,   // watched flit left its FIFO last cycle
     output logic [NumSides-1:0] watch_expect_o,  // it must be on that output now
-    output logic [NumSides-1:0] watch_match_o  // that output carries it now
+    output logic [NumSides-1:0] watch_match_o    // that output carries it now
 );
 
   localparam int unsigned StageM = LogPorts;
@@ -60,8 +59,8 @@ module uk_box_watch
 
   always_comb begin
     for (int unsigned side = 0; side < NumSides; side++) begin
-      uk_header_t           header;
-      logic [AddrWidth-1:0] bcast_used;
+      uk_header_t                 header;
+      logic       [AddrWidth-1:0] bcast_used;
       header = uk_header_t'(in_flit_i[side].data);
       bcast_used = (header.pkt_type == PKT_DATA && in_flit_i[side].vc == 1'(VcData)) ?
           header.bcast : '0;
@@ -79,16 +78,14 @@ module uk_box_watch
   logic [NumSides-1:0]             event_drop;
   logic [NumSides-1:0][NumVcs-1:0] accept;
   logic [NumSides-1:0][NumVcs-1:0] arm;
-  logic [NumSides-1:0][1:0]        fault_now;
+  logic [NumSides-1:0][       1:0] fault_now;
 
   always_comb begin
     for (int unsigned side = 0; side < NumSides; side++) begin
       logic frame_good;
       frame_good = in_flit_i[side].frame_parity == frame_parity(
-          in_flit_i[side].vc, in_flit_i[side].head, in_flit_i[side].tail, in_flit_i[side].poison
-      );
-      event_drop[side] = in_parity_error_o[side] || in_misroute_o[side] ||
-          in_firewall_drop_o[side];
+          in_flit_i[side].vc, in_flit_i[side].head, in_flit_i[side].tail, in_flit_i[side].poison);
+      event_drop[side] = in_parity_error_o[side] || in_misroute_o[side] || in_firewall_drop_o[side];
       fault_now[side] = out_dead_i | out_resync_i | {2{in_dead_i[side]}};
       for (int unsigned vc = 0; vc < NumVcs; vc++) begin
         accept[side][vc] = in_flit_i[side].valid && !in_dead_i[side] && frame_good &&
@@ -181,11 +178,11 @@ module uk_box_watch
   // Pops are not seen at the ports. The pop of cycle t is the occupancy at t plus the push
   // at t less the occupancy at t+1, so each shadow queue runs one cycle behind its FIFO and
   // holds the route, drop mark and watch mark of every entry.
-  logic   [NumSides-1:0][NumVcs-1:0][CountWidth-1:0] count_q;
-  logic   [NumSides-1:0][NumVcs-1:0]                 accept_q;
-  entry_t [NumSides-1:0][NumVcs-1:0]                 arrival_q;
-  logic   [NumSides-1:0][NumVcs-1:0]                 pop_prev;
-  entry_t [NumSides-1:0][NumVcs-1:0]                 popped;
+  logic   [NumSides-1:0][NumVcs-1:0][   CountWidth-1:0] count_q;
+  logic   [NumSides-1:0][NumVcs-1:0]                    accept_q;
+  entry_t [NumSides-1:0][NumVcs-1:0]                    arrival_q;
+  logic   [NumSides-1:0][NumVcs-1:0]                    pop_prev;
+  entry_t [NumSides-1:0][NumVcs-1:0]                    popped;
   entry_t [NumSides-1:0][NumVcs-1:0][DataFifoDepth-1:0] shadow_q;
 
   always_comb begin
@@ -262,16 +259,16 @@ module uk_box_watch
   end
 
   // WATCHED FLIT
-  logic                busy_q;
-  logic                watch_side_q;
-  logic                watch_vc_q;
-  uk_flit_t            watch_flit_q;
-  logic [1:0]          watch_exempt_q;
-  logic [1:0]          watch_exempt_d;
-  entry_t              watch_entry;
+  logic           busy_q;
+  logic           watch_side_q;
+  logic           watch_vc_q;
+  uk_flit_t       watch_flit_q;
+  logic     [1:0] watch_exempt_q;
+  logic     [1:0] watch_exempt_d;
+  entry_t         watch_entry;
 
-  assign watch_busy_o = busy_q;
-  assign watch_entry = popped[watch_side_q][watch_vc_q];
+  assign watch_busy_o  = busy_q;
+  assign watch_entry   = popped[watch_side_q][watch_vc_q];
   assign watch_check_o = busy_q && pop_prev[watch_side_q][watch_vc_q] && watch_entry.watched;
 
   always_comb begin
@@ -319,8 +316,9 @@ module uk_box_watch
             watch_vc_q   <= 1'(vc);
             watch_flit_q <= in_flit_i[side];
             // A body with bad data parity goes on poisoned.
-            if (!in_flit_i[side].head &&
-                in_flit_i[side].data_parity != odd_parity32(in_flit_i[side].data)) begin
+            if (!in_flit_i[side].head && in_flit_i[side].data_parity != odd_parity32(
+                    in_flit_i[side].data
+                )) begin
               watch_flit_q.poison <= 1'b1;
             end
           end

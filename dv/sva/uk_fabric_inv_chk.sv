@@ -4,7 +4,7 @@ module uk_fabric_inv_chk
 #(
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
-    localparam int unsigned StageM = LogPorts
+    localparam int unsigned StageM   = LogPorts
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -108,7 +108,9 @@ module uk_fabric_inv_chk
 
         a_link_conserve :
         assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
-            live |-> (total == depth_of(vc)));
+            live |-> (total == depth_of(
+            vc
+        )));
       end
     end
   end
@@ -124,8 +126,9 @@ module uk_fabric_inv_chk
 
       a_forced_keeps_bit :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
-          (part_fabric_forced_i[stage][box_of(stage, label)] && flit.valid && flit.head) |->
-          (header.source[stage] == 1'((label >> stage) & 1)));
+          (part_fabric_forced_i[stage][box_of(
+          stage, label
+      )] && flit.valid && flit.head) |-> (header.source[stage] == 1'((label >> stage) & 1)));
     end
   end
 
