@@ -658,7 +658,7 @@ Results
      - abc pdr
      - unbounded
      - proved
-     - 14 s (task ``credits``, with the next two)
+     - 10 s (task ``credits``, with the next two)
    * - credit conservation, both output links, per VC
      - ``uk_box``
      - 8 ports, every stage and box
@@ -679,7 +679,7 @@ Results
      - abc bmc3
      - 11 cycles from reset
      - no counterexample
-     - 89 s (task ``delivery``, with the next two)
+     - 72 s (task ``delivery``, with the next two)
    * - watched-flit delivery (exactly once, in order)
      - ``uk_box``
      - 8 ports, every stage and box
@@ -700,14 +700,14 @@ Results
      - smtbmc yices
      - 11 cycles
      - all reached by cycle 3
-     - 3 s (task ``reach``)
+     - 4 s (task ``reach``)
    * - credit conservation on every link, per VC
      - ``uk_fabric``
      - 8 ports, 16 boxes
      - abc bmc3
      - 7 cycles from reset
      - no counterexample
-     - 79 s (task ``bmc``, with the next three)
+     - 57 s (task ``bmc``, with the next three)
    * - a head leaving a forced box keeps its source bit
      - ``uk_fabric``
      - 8 ports, 16 boxes
@@ -736,11 +736,11 @@ Results
      - smtbmc yices
      - 7 cycles
      - all reached by cycle 6
-     - 64 s (task ``reach``)
+     - 66 s (task ``reach``)
 
 The run times are from one ``make formal`` on a shared 8-core machine under a load
-average of about 11. The whole target took 2 min 25 s, and 3 min 19 s under
-``taskset -c 0,1``, so it fits the CI budget of about 5 minutes on 2 cores.
+average of about 13, where the whole target took 2 min 5 s. Under ``taskset -c 0,1`` it
+took 2 min 27 s, so it fits the CI budget of about 5 minutes on 2 cores.
 
 Depths and what did not close
 -----------------------------
@@ -751,12 +751,12 @@ Depths and what did not close
   5 minutes on them without closing any, because an inductive proof needs the relation
   between each shadow-queue entry and the header stored in the matching FIFO slot.
   k-induction was not tried. Each further cycle of bmc3 costs about twice the one before
-  (the 12th cycle alone took more than 2 minutes), so 11 cycles is the depth that fits
+  (the 12th cycle did not finish in over a minute), so 11 cycles is the depth that fits
   the budget beside the fabric. In 11 cycles a data FIFO can fill and drain and a worm of
   up to 8 flits can cross, both outputs can be dead, revived and resynchronized, and the
   watched flit can be the last of four entries.
-* The fabric is bounded at 7 cycles. Its 8th cycle did not finish in more than 3 minutes
-  with either bmc3 or smtbmc with yices. A flit needs two cycles per box, so within 7
+* The fabric is bounded at 7 cycles. Its 8th cycle did not finish in nearly 3 minutes
+  with bmc3, nor in 4 minutes with smtbmc and yices. A flit needs two cycles per box, so within 7
   cycles only a packet through a bypassed stage-m box and a bypassed stage-0 box reaches
   an egress port, and the order check of the watched pair is never exercised. The
   fabric's properties are therefore weak. Delivery and order rest mainly on the box
