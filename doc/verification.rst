@@ -636,8 +636,9 @@ limit and region are free in every cycle.
 
 Each harness also has reachability covers, run as their own task (``reach``), which must
 all be hit. In the box the watched flit is delivered on both outputs, delivered while
-the box is forced, and dropped. In the fabric the first watched word reaches an egress
-port (at cycle 6) and a head leaves a forced box (at cycle 4).
+the box is forced, and leaves its FIFO with no output to reach (dropped or exempt). In
+the fabric the first watched word reaches an egress port (at cycle 6) and a head leaves
+a forced box (at cycle 4).
 
 Results
 -------
