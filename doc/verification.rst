@@ -749,8 +749,9 @@ Depths and what did not close
 * Credit conservation closes unbounded with abc pdr in seconds, because the counters,
   occupancies and the harness's partner models relate by plain arithmetic.
 * The box's accounting, delivery and firewall properties are bounded. abc pdr ran for
-  9 minutes on them without closing any, because an inductive proof needs the relation
-  between each shadow-queue entry and the header stored in the matching FIFO slot.
+  9 minutes on them without closing any. We expect the reason is that an inductive proof
+  needs the relation between each shadow-queue entry and the header stored in the
+  matching FIFO slot, which no helper assertion states yet.
   k-induction was not tried. Each further cycle of bmc3 costs about twice the one before
   (the 12th cycle did not finish in over a minute), so 11 cycles is the depth that fits
   the budget beside the fabric. In 11 cycles a data FIFO can fill and drain and a worm of
