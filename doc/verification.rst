@@ -209,6 +209,23 @@ monitor are in ``dv/tests/top/partitions.py``.
        beside it. A reset in mid-recovery.
    * - ``test_review``
      - CR-1 to CR-4 and CR-6, DR-1, DR-2, DR-4, DR-5, DR-6, DR-7, DR-9, DR-12 and DR-13.
+   * - ``test_review_fixes``
+     - CR-7 to CR-12. A split right after a worm's tail is lost on an injection link, with
+       every flit on all 448 links followed worm by worm: no flit of a worm across the new
+       boundary and no flit of an older worm in the region after the switch. A merge whose
+       new partition needs stage-m boxes, first while the fault manager still waits on an
+       earlier update, then a split and a second merge, with no refusal. Nine stuck links
+       under 60% load, the ninth purged (found from ``LABEL``), with the model routing
+       around it and the 32 pairs it cuts with the criterion refused or dropped. Parity on
+       an injection link and lost credits on an ejection link, read as the exact
+       ``LINK_EVENT`` bit, ``PORT_FAULT`` at ``FAULT_THRESHOLD`` and interrupt bits 6 and 8.
+       Eight stage-1 labels set and cleared six times under light traffic on the exchange
+       paths of all 32 even sources, with a threshold of one: no head with the path bit set on its own source's
+       level-m link, no label, no port link event and no error copy while the labels are
+       cleared. A split behind a held consumer with ``PART_TIMEOUT`` 0, aborted by
+       ``PART_CMD`` bit 30: code 3, the old masks, and the egress of partition 0-15
+       cycle-identical to a run without it. Last, six stage-m labels on saturated sources
+       set while stage m is bypassed and cleared before they are published.
    * - ``test_protocol``
      - The protocol cases PC-1 to PC-8 of ``dv/tests/cases/protocol_cases.rst``.
    * - ``test_partitions``
@@ -273,20 +290,188 @@ figures.
 The registered egress of the receiver added one cycle to both latencies, which now sit on
 their targets.
 
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of ``rtl/`` with Verilator
+(``--coverage-line``) and counts the cover points of the test plan
+(``--coverage-user``). The data come from every top-level test at NumPorts = 64 and from
+every unit bench. The targets are the requirements' figures: 90% of the lines and 90% of
+the branches of the block, and every cover point reached.
+
+The model that ``make test`` builds is already instrumented, so one build serves both
+targets, and CI runs ``make coverage COVERAGE_REUSE=1`` to merge and check the data of
+the ``make test`` it has just run. ``make coverage`` alone runs the whole suite with
+coverage first. ``dv/coverage/report.py`` merges the data, prints the figures per file
+and per unit, lists every point never reached in ``build/coverage/missed.txt`` and closes
+with ``N passed, N failed`` (two targets and one line per cover point).
+
+Cost of instrumentation
+-----------------------
+
+We measured both builds and a few test modules on each, on the shared 8-core machine
+under a load of 13 to 17, so CPU time is the figure to compare. Each build ran with two
+jobs and includes one short test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measured with
+     - without coverage
+     - with coverage
+   * - ``dv/run_tests.py --only test_perf.test_zero_load_latency`` (build)
+     - 652 s CPU (1,020 s wall)
+     - 867 s CPU (645 s wall)
+   * - ``test_perf``, ``test_traffic`` and ``test_reset``, three at once, ``--no-build``
+     - 52.8 s CPU
+     - 80.8 s CPU
+   * - every top-level test, three at once, ``--coverage --no-build``
+     -
+     - 625 s CPU (342 s wall)
+
+Instrumentation costs about a third more build time and half again the simulation time.
+A second, uninstrumented build beside it would cost a whole build and a second run of
+the suite, so ``make test`` uses the instrumented build.
+
+Merging
+-------
+
+Each simulator process writes one database (``coverage.dat`` in its test folder).
+Verilator folds the counts of every instance of a module into one point per source
+position, so the 224 boxes and the 64 pairs of network interfaces give one set of points
+each, and a hierarchical block, compiled once, folds the same way. Per-instance data is
+not kept. A parameterized module comes out once per parameter set
+(``uk_fault_mgr_count`` at two widths), so the report merges the files with
+``verilator_coverage --write`` and then sums the points by file, line, column and kind.
+A line or branch counts as reached when any instance under any parameter set ran it.
+
+Random initial values run every block once before the first reset, and those counts
+would stand for branches that no test reaches. ``dv/sva/uk_cov_start.sv`` is bound into
+the top and into each unit and clears the counts of the whole model at the first clock
+edge seen in reset (only in coverage builds, define ``UK_COVERAGE``).
+
+Exclusions
+----------
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv``: the file, the exact text of
+the excluded line (with the lines after it where that text is not unique) and the reason.
+Rows name text and not line numbers, so they stay on their lines while the RTL is
+edited. A row whose text is gone or found twice fails ``make coverage``, and so does an
+excluded line that ran. Only code that cannot run is excluded. The file holds seven
+rows: the default arms of five state cases, whose registers are reset and loaded only
+with named states, and the constant function ``box_label`` of ``uk_fabric``, which runs
+during elaboration only.
+
 Cover points
-============
+------------
 
-The testbench counts these and logs the counts at the end of each test. They are not yet
-merged across tests or checked against a minimum.
+The cover points are ``cover property`` statements in bound modules of their own
+(``dv/sva/*_cov.sv``, listed in ``dv/sva/sva.f``), so they are counted by Verilator and
+read from the merged database. A cover point that is missing from the database or has
+no hit fails ``make coverage``.
 
-* Every status code that can occur without a retransmission fault (1, 2 and 3).
-* Multicast member sets of 2, 4, 8, 16, 32 and 64 ports.
-* Unicast packets on the primary and on the secondary path.
-* Egress back-pressure on a valid beat, and ingress gaps inside a packet.
-* A reset with packets open at the ports.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
 
-Two more are reached by construction and not counted: an access in the first cycle after
-reset, and partitions of every size from 2 to 32 at once.
+   * - cover point
+     - reached when
+   * - ``uk_min_cov.c_stage0_fault_delivery``
+     - a packet ends at a port whose stage-0 box is bypassed
+   * - ``uk_fabric_cov.c_fault_cuts_worm``
+     - a link is declared dead while a data worm is open on it
+   * - ``uk_ni_tx_cov.c_mcast_branch_behind_fault``
+     - a launched multicast tree leaves a member to a unicast copy on its own path
+       while a label is published
+   * - ``uk_min_cov.c_ack_across_fault``
+     - an acknowledgment leaves on the secondary path while a label is published
+   * - ``uk_min_cov.c_criterion_fail_refusal``
+     - a packet is refused with code 2 while ``CRITERION_FAIL`` is not zero
+   * - ``uk_min_cov.c_part_done``, ``c_part_error_region``, ``c_part_error_timeout``,
+       ``c_part_error_abort``
+     - a partition command ends done, or with error code 1, 2 or 3
+   * - ``uk_min_cov.c_reset_in_traffic``, ``c_reset_in_command``,
+       ``c_reset_in_recovery``, ``c_reset_packets_open``
+     - reset is asserted with ingress valid or packets outstanding, with a partition
+       command busy, with a label published and packets outstanding, and with a packet
+       open at an ingress or egress port
+   * - ``uk_min_cov.c_status_outside``, ``c_status_unreachable``,
+       ``c_status_overlength``, ``c_status_retry_limit``
+     - a status report with code 1, 2, 3 and 4
+   * - ``uk_fault_mgr_cov.c_ninth_label``
+     - a label arrives while the table holds eight
+   * - ``uk_box_cov.c_straight_data``, ``c_straight_ack``, ``c_exchange_data``,
+       ``c_exchange_ack``, ``c_upper_bcast_data``, ``c_lower_bcast_data``
+     - a box sends on a VC in the straight, exchange, upper broadcast or lower broadcast
+       state
+   * - ``uk_min_cov.c_mcast_2_members`` to ``c_mcast_64_members``
+     - a multicast enters with a member set of 2, 4, 8, 16, 32 or 64 ports
+   * - ``uk_min_cov.c_unicast_primary``, ``c_unicast_secondary``
+     - a unicast head leaves its tx on the primary or the secondary path
+   * - ``uk_min_cov.c_egress_backpressure``, ``c_ingress_gap``
+     - egress ``tready`` low on a valid beat, and ingress ``tvalid`` low inside a packet
+
+Acknowledgments are single-flit unicasts and never take a broadcast state, so the
+acknowledgment VC has no broadcast cover point. Two cases are reached by construction and
+not counted: an access in the first cycle after reset, and partitions of every size from
+2 to 32 at once.
+
+Results
+-------
+
+Measured with ``dv/run_tests.py --coverage`` (every top-level test, three at once) and
+``dv/unit/run_units.py --coverage`` (every unit bench), then ``dv/coverage/report.py``,
+which is what ``make test`` and ``make coverage COVERAGE_REUSE=1`` run. Every top-level
+test and every unit test passed in that run. A unit's figure counts the files named after
+it (``uk_box*`` and so on); ``uk_fifo``, ``uk_rr_arb``, ``uk_ram_2p``, ``uk_reset_sync``,
+``uk_pkg`` and ``uk_min`` are shared.
+
+.. list-table:: Coverage of ``rtl/`` (``make coverage``)
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - ``uk_box``
+     - 97.5% (79/81)
+     - 100.0% (94/94)
+   * - ``uk_ni_tx``
+     - 98.6% (146/148)
+     - 97.3% (284/292)
+   * - ``uk_ni_rx``
+     - 95.7% (45/47)
+     - 97.4% (76/78)
+   * - ``uk_fabric``
+     - 95.6% (43/45)
+     - 100.0% (56/56)
+   * - ``uk_fault_mgr``
+     - 96.9% (127/131)
+     - 94.6% (123/130)
+   * - ``uk_part_ctl``
+     - 100.0% (59/59)
+     - 98.0% (49/50)
+   * - ``uk_csr``
+     - 98.2% (161/164)
+     - 98.9% (89/90)
+   * - shared
+     - 100.0% (16/16)
+     - 100.0% (30/30)
+   * - block (target 90%)
+     - 97.8% (676/691)
+     - 97.7% (801/820)
+
+All 34 cover points were reached. The ninth label is reached only in the fault manager's
+bench (``fault_smoke``), and the others at the top level. Verilator counts a line as a
+statement block, so the line figures count blocks.
+
+Of the 34 points never reached, some are lines that every test runs: the loop bodies at
+``uk_box.sv`` lines 279 and 281, ``uk_ni_rx.sv`` line 445, the function ``subcube_or`` of
+``uk_fault_mgr`` and the case arms of the function ``is_read_only`` of ``uk_csr``.
+Verilator reports them with a count of zero. We did not find out why, and they stay
+counted as missed. The rest are branches no test takes yet, among them a switch of
+``uk_fabric_switch`` that returns to its old path while it holds a VC, the criterion's
+box-label arms at lines 88 and 91, and several ``else`` arms of ``uk_ni_tx_send``. The
+full list is written to ``build/coverage/missed.txt``.
 
 Not covered yet
 ===============

@@ -11,6 +11,7 @@ rtl/uk_fabric_switch.sv
 rtl/uk_fabric_status.sv
 rtl/uk_fabric.sv
 rtl/uk_ni_tx_path.sv
+rtl/uk_ni_tx_purge.sv
 rtl/uk_ni_tx_ingress.sv
 rtl/uk_ni_tx_slots.sv
 rtl/uk_ni_tx_send.sv
@@ -23,6 +24,7 @@ rtl/uk_fault_mgr_pick.sv
 rtl/uk_fault_mgr_table.sv
 rtl/uk_fault_mgr_criterion.sv
 rtl/uk_fault_mgr.sv
+rtl/uk_fault_pipe.sv
 rtl/uk_part_ctl_token.sv
 rtl/uk_part_ctl.sv
 rtl/uk_csr_event_record.sv
