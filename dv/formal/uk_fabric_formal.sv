@@ -9,6 +9,7 @@ module uk_fabric_formal
 ) (
     input logic clk_i,
     input uk_flit_t [NumPorts-1:0] tx_fabric_flit_i,
+    input logic [NumPorts-1:0] tx_fabric_exchange_i,
     input logic [NumPorts-1:0][NumVcs-1:0] rx_pop_i,
     input logic [NumPorts-1:0][NumVcs-1:0] rx_blocked_i,
     input logic [LogPorts:0][NumBoxes-1:0] part_fabric_forced_i,
@@ -62,6 +63,8 @@ module uk_fabric_formal
   logic           [NumBoxes-1:0]                    fabric_all_stage0_active;
   logic                                             fabric_fault_switch_done;
   uk_link_event_t [  LogPorts:0][NumPorts-1:0]      fabric_fault_event;
+  uk_link_event_t [NumPorts-1:0]                    fabric_fault_inject_event;
+  uk_link_event_t [NumPorts-1:0]                    fabric_fault_eject_event;
   logic           [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_firewall;
   logic           [  LogPorts:0][NumBoxes-1:0][1:0] fabric_csr_overflow;
   logic                                             fabric_part_drained;
@@ -71,6 +74,7 @@ module uk_fabric_formal
       .clk_i                       (clk_i),
       .rst_ni                      (rst_n),
       .tx_fabric_flit_i            (tx_fabric_flit_i),
+      .tx_fabric_exchange_i        (tx_fabric_exchange_i),
       .fabric_tx_rsp_o             (fabric_tx_rsp),
       .fabric_tx_hold_o            (fabric_tx_hold),
       .fabric_tx_resync_o          (fabric_tx_resync),
@@ -88,6 +92,8 @@ module uk_fabric_formal
       .fabric_fault_switch_done_o  (fabric_fault_switch_done),
       .csr_fabric_watchdog_limit_i (csr_fabric_watchdog_limit_i),
       .fabric_fault_event_o        (fabric_fault_event),
+      .fabric_fault_inject_event_o (fabric_fault_inject_event),
+      .fabric_fault_eject_event_o  (fabric_fault_eject_event),
       .fabric_csr_firewall_o       (fabric_csr_firewall),
       .fabric_csr_overflow_o       (fabric_csr_overflow),
       .part_fabric_region_base_i   (part_fabric_region_base_i),
