@@ -102,6 +102,14 @@ module uk_box_inv_chk
     a_firewall_straight :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
         (forced_i && out_plain[side]) |-> out_straight[side]);
+
+    // Antecedents seen
+    c_accounted :
+    cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) out_plain[side]);
+
+    c_firewall_checked :
+    cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        forced_i && out_plain[side]);
   end
 
   c_watched_delivered :

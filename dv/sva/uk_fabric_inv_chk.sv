@@ -111,6 +111,10 @@ module uk_fabric_inv_chk
             live |-> (total == depth_of(
             vc
         )));
+
+        c_link_checked :
+        cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
+            live && link_flit[level][label].valid && (link_flit[level][label].vc == 1'(vc)));
       end
     end
   end
@@ -129,6 +133,10 @@ module uk_fabric_inv_chk
           (part_fabric_forced_i[stage][box_of(
           stage, label
       )] && flit.valid && flit.head) |-> (header.source[stage] == 1'((label >> stage) & 1)));
+
+      c_forced_head :
+      cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+          part_fabric_forced_i[stage][box_of(stage, label)] && flit.valid && flit.head);
     end
   end
 
