@@ -5,20 +5,20 @@ reach
 
 [options]
 credits: mode prove
-delivery: mode bmc
-delivery: depth 11
+delivery: mode prove
+delivery: depth 3
 reach: mode cover
 reach: depth 11
 
 [engines]
 credits: abc pdr
-delivery: abc bmc3
+delivery: smtbmc yices
 reach: smtbmc yices
 
 [script]
-credits: read_slang -DUK_NUM_PORTS=8 -G CheckDelivery=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
+credits: read_slang -DUK_NUM_PORTS=8 -G CheckDelivery=0 -G CheckShadow=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
 delivery: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
-reach: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
+reach: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 -G CheckShadow=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
 prep -top uk_box_formal
 
 [files]

@@ -4,6 +4,7 @@ module uk_box_formal
 #(
     parameter bit CheckCredits = 1'b1,
     parameter bit CheckDelivery = 1'b1,
+    parameter bit CheckShadow = 1'b1,
     localparam int unsigned NumSides = 2,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
@@ -382,6 +383,225 @@ module uk_box_formal
     if (CheckDelivery && !init_q && forced_i) begin
       for (int unsigned side = 0; side < NumSides; side++) begin
         assert (!out_plain[side] || out_straight[side]);
+      end
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  // The shadow queues of the tracker run one cycle behind the FIFOs. The entries still
+  // queued now are the shadow slots after the pop seen last cycle, then the arrival
+  // waiting to be written. Each is tied to its FIFO slot and to the worm and output
+  // ownership state of the box, so the delivery properties become inductive. The slots of
+  // the cycle before sit from the read pointer less that pop. Both depths are powers of
+  // two, so the pointer wraps by itself.
+  localparam int unsigned QueueSlots = DataFifoDepth + 1;
+
+  // Bit positions of the FIFO entry of uk_box_in
+  localparam int unsigned EntryPoisonBit = DataWidth;
+  localparam int unsigned EntryTailBit = DataWidth + 1;
+  localparam int unsigned EntryHeadBit = DataWidth + 2;
+  localparam int unsigned EntryRouteLow = DataWidth + 3;
+  localparam int unsigned EntryDropBit = DataWidth + 6;
+
+  typedef struct packed {
+    logic       head;
+    logic       drop;
+    logic       watched;
+    logic [1:0] route;
+  } shadow_entry_t;
+
+  logic [NumSides-1:0] event_drop;
+
+  assign event_drop = in_parity_error | in_misroute | in_firewall_drop;
+
+  // Watched marks over all queues, popped entry of last cycle included
+  logic [NumSides-1:0][NumVcs-1:0][2:0] watched_count;
+
+  always_comb begin
+    if (CheckShadow && !init_q) begin
+      assert (u_box.owner_valid_q == (u_box.owner_valid_q & u_box.worm_open_q));
+      assert ((u_box.abort_pending_q & (u_box.owner_valid_q | u_box.worm_open_q)) == '0);
+      for (int unsigned side = 0; side < NumSides; side++) begin
+        for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+          if (u_watch.busy_q && side == 32'(u_watch.watch_side_q) &&
+              vc == 32'(u_watch.watch_vc_q)) begin
+            assert (watched_count[side][vc] == 3'd1);
+          end else begin
+            assert (watched_count[side][vc] == 3'd0);
+          end
+        end
+      end
+      if (u_watch.busy_q) begin
+        assert (u_watch.watch_flit_q.vc == u_watch.watch_vc_q);
+      end
+    end
+  end
+
+  for (genvar side = 0; side < NumSides; side++) begin : g_shadow
+    for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+      localparam int unsigned Depth = (vc == VcData) ? DataFifoDepth : AckFifoDepth;
+      localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+      logic          [  PtrWidth-1:0]               read_ptr_last;
+      logic          [QueueSlots-1:0]               lag_valid;  // shadow slots and arrival
+      shadow_entry_t [QueueSlots-1:0]               lag_entry;
+      logic          [QueueSlots-1:0][PtrWidth-1:0] lag_slot;
+      logic          [QueueSlots-1:0]               cur_valid;  // entries queued now
+      shadow_entry_t [QueueSlots-1:0]               cur_entry;
+      logic          [QueueSlots-1:0]               cur_front_run;  // no head ahead
+      logic                                         worm_live;
+      logic                                         any_queued;
+      logic                                         head_queued;
+      shadow_entry_t                                last_entry;
+      logic          [  PtrWidth-1:0]               last_slot;
+
+      assign read_ptr_last = u_box.g_in[side].u_in.g_vc[vc].u_fifo.read_ptr_q -
+          PtrWidth'(u_watch.pop_prev[side][vc]);
+
+      always_comb begin
+        for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+          lag_slot[slot] = PtrWidth'(read_ptr_last + slot);
+          if (slot < Depth && CountWidth'(slot) < u_watch.count_q[side][vc]) begin
+            lag_valid[slot] = 1'b1;
+            lag_entry[slot] = u_watch.shadow_q[side][vc][slot];
+          end else if (CountWidth'(slot) == u_watch.count_q[side][vc]) begin
+            lag_valid[slot] = u_watch.accept_q[side][vc];
+            lag_entry[slot] = u_watch.arrival_q[side][vc];
+            if (lag_entry[slot].head) begin
+              lag_entry[slot].drop = event_drop[side];
+            end
+          end else begin
+            lag_valid[slot] = 1'b0;
+            lag_entry[slot] = '0;
+          end
+        end
+
+        cur_valid = '0;
+        cur_entry = '0;
+        for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+          if (slot + 32'(u_watch.pop_prev[side][vc]) < QueueSlots) begin
+            cur_valid[slot] = lag_valid[slot+32'(u_watch.pop_prev[side][vc])];
+            cur_entry[slot] = lag_entry[slot+32'(u_watch.pop_prev[side][vc])];
+          end
+        end
+
+        cur_front_run[0] = 1'b1;
+        for (int unsigned slot = 1; slot < QueueSlots; slot++) begin
+          cur_front_run[slot] = cur_front_run[slot-1] && !cur_entry[slot-1].head;
+        end
+
+        watched_count[side][vc] = '0;
+        for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+          if (lag_valid[slot] && lag_entry[slot].watched) begin
+            watched_count[side][vc] = watched_count[side][vc] + 1'b1;
+          end
+        end
+
+        any_queued  = |cur_valid;
+        head_queued = 1'b0;
+        last_entry  = '0;
+        last_slot   = '0;
+        for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+          if (cur_valid[slot]) begin
+            last_entry  = cur_entry[slot];
+            last_slot   = PtrWidth'(read_ptr_last + slot + 32'(u_watch.pop_prev[side][vc]));
+            head_queued = head_queued || cur_entry[slot].head;
+          end
+        end
+      end
+
+      assign worm_live = u_watch.worm_open_q[side][vc] && !u_watch.worm_discard[side][vc];
+
+      always_comb begin
+        if (CheckShadow && !init_q) begin
+          // FIFO slots and counts
+          assert (in_fifo_count[side][vc] <= CountWidth'(Depth));
+          assert (u_watch.count_q[side][vc] <= CountWidth'(Depth));
+          assert (u_box.g_in[side].u_in.g_vc[vc].u_fifo.write_ptr_q ==
+                  PtrWidth'(u_box.g_in[side].u_in.g_vc[vc].u_fifo.read_ptr_q + in_fifo_count[side][vc]));
+          assert (pop_legal[side][vc]);
+          assert (!u_watch.pop_prev[side][vc] || u_watch.count_q[side][vc] != '0);
+          assert (!u_watch.arrival_q[side][vc].watched || u_watch.accept_q[side][vc]);
+          for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+            if (lag_valid[slot]) begin
+              assert (lag_entry[slot].head ==
+                  u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][EntryHeadBit]);
+              assert (lag_entry[slot].drop ==
+                  u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][EntryDropBit]);
+              if (lag_entry[slot].head) begin
+                assert (lag_entry[slot].route ==
+                    u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][EntryRouteLow+:2]);
+              end
+              if (lag_entry[slot].watched) begin
+                assert (u_watch.watch_flit_q.data ==
+                    u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][DataWidth-1:0]);
+                assert (u_watch.watch_flit_q.head ==
+                    u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][EntryHeadBit]);
+                assert (u_watch.watch_flit_q.tail ==
+                    u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][EntryTailBit]);
+                assert (u_watch.watch_flit_q.poison ==
+                    u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][EntryPoisonBit]);
+              end
+            end
+          end
+
+          // Input worms
+          assert (u_watch.worm_open_q[side][vc] == u_box.g_in[side].u_in.worm_open_q[vc]);
+          assert (u_box.g_in[side].u_in.worm_discard_q[vc] == u_watch.worm_discard[side][vc]);
+          assert (!u_watch.worm_pending_q[side][vc] || u_watch.worm_open_q[side][vc]);
+
+          // Worm routes along the queue
+          if (worm_live && any_queued) begin
+            assert (!last_entry.drop && last_entry.route == u_watch.worm_route_q[side][vc]);
+          end
+          if (worm_live && any_queued) begin
+            assert (!u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[last_slot][EntryTailBit]);
+          end
+          for (int unsigned slot = 1; slot < QueueSlots; slot++) begin
+            if (lag_valid[slot] && !lag_entry[slot].head && !lag_entry[slot].drop) begin
+              assert (lag_valid[slot-1] && !lag_entry[slot-1].drop &&
+                      lag_entry[slot-1].route == lag_entry[slot].route);
+              assert (!u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot-1]][EntryTailBit]);
+            end
+          end
+
+          // Output ownership against the front of the queue
+          for (int unsigned out_side = 0; out_side < NumSides; out_side++) begin
+            if (u_box.held[side][vc][out_side]) begin
+              if (cur_valid[0] && !cur_entry[0].head && !cur_entry[0].drop) begin
+                assert (cur_entry[0].route[out_side]);
+              end
+              if (!any_queued && worm_live) begin
+                assert (u_watch.worm_route_q[side][vc][out_side]);
+              end
+            end
+            if (worm_live && !head_queued) begin
+              if (u_watch.worm_route_q[side][vc][out_side] &&
+                  !u_watch.worm_fault_q[side][vc][out_side]) begin
+                assert (u_box.held[side][vc][out_side]);
+              end
+            end
+            for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+              if (cur_valid[slot] && cur_front_run[slot] && cur_entry[slot].watched &&
+                  !cur_entry[slot].head && !cur_entry[slot].drop &&
+                  cur_entry[slot].route[out_side] && !u_watch.watch_exempt_q[out_side]) begin
+                assert (u_box.held[side][vc][out_side]);
+              end
+            end
+          end
+
+          // Firewall
+          if (forced_i) begin
+            for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+              if (lag_valid[slot] && lag_entry[slot].head && !lag_entry[slot].drop) begin
+                assert (lag_entry[slot].route == (side == 0 ? 2'b01 : 2'b10));
+              end
+            end
+            assert (!u_box.held[side][vc][1-side]);
+            if (worm_live) begin
+              assert (u_watch.worm_route_q[side][vc] == (side == 0 ? 2'b01 : 2'b10));
+            end
+          end
+        end
       end
     end
   end

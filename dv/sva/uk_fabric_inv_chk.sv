@@ -136,7 +136,9 @@ module uk_fabric_inv_chk
 
       c_forced_head :
       cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
-          part_fabric_forced_i[stage][box_of(stage, label)] && flit.valid && flit.head);
+          part_fabric_forced_i[stage][box_of(
+          stage, label
+      )] && flit.valid && flit.head);
     end
   end
 
