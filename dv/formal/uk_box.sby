@@ -6,7 +6,7 @@ reach
 [options]
 credits: mode prove
 delivery: mode prove
-delivery: depth 3
+delivery: depth 5
 reach: mode cover
 reach: depth 11
 
