@@ -795,6 +795,32 @@ exactly-once delivery and order per input and VC: a flit leaves in the cycle aft
 own pop and in no other cycle, and the shadow queue pops in arrival order, so a flit that
 left out of order, twice or never would fail one of the two.
 
+The accounting, delivery and firewall properties are not inductive by themselves, because
+an unreachable state can hold a shadow entry that disagrees with the FIFO slot it stands
+for. The harness therefore adds strengthening assertions, proved together with the three
+properties by k-induction (task ``delivery``). They read the FIFO slots and the output
+state of the box by hierarchical name, so they exist only in the proof.
+
+* FIFO slots: occupancies are at most the depth, the write pointer is the read pointer
+  plus the occupancy, a pop was seen only from a nonempty FIFO, and every shadow entry
+  (and the arrival waiting to be written) has the head bit, drop mark and, for a head,
+  the route of its FIFO slot.
+* Watch marks: while a flit is watched exactly one entry of its input and VC carries the
+  mark, and no other entry does. That entry's slot holds the watched data, head, tail and
+  poison bits.
+* Input worms: the tracker's open and discard state of each input worm equals the box's.
+  While a worm is open and not discarded, the last queued entry is not dropped, is no
+  tail and has the worm's route. A body that is not dropped follows an entry of its own
+  worm that is not dropped, is no tail and has the same route.
+* Output ownership: an output VC owned by an input is always an open output worm, and a
+  pending aborted tail has neither owner nor open worm. An output owned by an input is in
+  the route of the body at the front of that input's queue (or of the open worm when the
+  queue is empty). Conversely, a watched body with no head ahead of it owns every output
+  of its route that is not exempt, and an open worm whose head has left owns every output
+  of its route that saw no fault since the head arrived.
+* Firewall: while the box is forced, every queued head that is not dropped, every open
+  worm and every owned output go straight.
+
 Fabric harness
 --------------
 
@@ -802,8 +828,9 @@ Fabric harness
 resync and sends good framing, and to a receiver FIFO that pops at will. Partition
 masks, stage-m enables, stage-m faults and stage-0 bypasses are free at reset and held
 after it, so no switch sequence runs. Ports send nothing in the first two cycles, while
-the bypass state takes its target. Dead marks at levels 1 to m, generations, watchdog
-limit and region are free in every cycle.
+the bypass state takes its target. Dead marks at levels 1 to m, the ports' exchange
+flags, generations, watchdog limit and region are free in every cycle. The exchange
+flags only hold a stage-m box in the path during a switch, which does not run here.
 
 * Credit conservation on every link from level m to the ejection links and on the
   injection links into stage-m boxes in the path, per VC, with the sender that is
@@ -862,23 +889,51 @@ Results
    * - accounting of every output flit (exactly once)
      - ``uk_box``
      - 8 ports, every stage and box
-     - abc bmc3
-     - 11 cycles from reset
-     - no counterexample
-     - 72 s (task ``delivery``, with the next two)
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - 24 s (task ``delivery``, with the next six)
    * - watched-flit delivery (exactly once, in order)
      - ``uk_box``
      - 8 ports, every stage and box
-     - abc bmc3
-     - 11 cycles from reset
-     - no counterexample
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
      - in ``delivery``
    * - firewall: a forced box sends input k only to output k
      - ``uk_box``
      - 8 ports, every stage and box
-     - abc bmc3
-     - 11 cycles from reset
-     - no counterexample
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: FIFO slots against shadow entries, pointers, occupancies
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: watch marks and the watched slot's contents
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: input worms and routes along each queue
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: output ownership and the forced box's queues
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
      - in ``delivery``
    * - reachability covers
      - ``uk_box``
@@ -893,7 +948,7 @@ Results
      - abc bmc3
      - 7 cycles from reset
      - no counterexample
-     - 57 s (task ``bmc``, with the next three)
+     - 80 s (task ``bmc``, with the next three)
    * - a head leaving a forced box keeps its source bit
      - ``uk_fabric``
      - 8 ports, 16 boxes
@@ -922,33 +977,81 @@ Results
      - smtbmc yices
      - 7 cycles
      - all reached by cycle 6
-     - 66 s (task ``reach``)
+     - 75 s (task ``reach``)
 
 The run times are from one ``make formal`` on a shared 8-core machine under a load
-average of about 13, where the whole target took 2 min 5 s. Under ``taskset -c 0,1`` it
-took 2 min 27 s, so it fits the CI budget of about 5 minutes on 2 cores.
+average of about 12, where the whole target took 1 min 56 s. Under ``taskset -c 0,1`` it
+took 1 min 44 s, so it fits the CI budget of about 5 minutes on 2 cores. The fabric's
+``bmc`` task runs in one lane and the other four tasks in the second.
+
+Checkers in simulation
+----------------------
+
+Each checker has a cover on the antecedent of each of its implications, so a run shows
+that the properties were checked and not met vacuously. The counts below are summed over
+every instance and were read from the coverage data of single runs of the coverage build
+that ``make coverage`` uses (``dv/run_tests.py --coverage --only <test>`` and
+``dv/unit/run_units.py box --coverage``). Every run passed with the checkers bound.
+
+.. list-table:: Checker covers in simulation (cycles hit)
+   :header-rows: 1
+
+   * - cover
+     - ``test_unicast_random_backpressure``
+     - ``test_mixed_partitions``
+     - box bench (19 tests)
+   * - ``c_accounted``: plain flit on a box output
+     - 26,940
+     - 47,693
+     - 36,290
+   * - ``c_watched_delivered``: watched flit due and seen
+     - 5,561
+     - 8,765
+     - 3,724
+   * - ``c_firewall_checked``: plain flit out of a forced box
+     - 0
+     - 4,887
+     - 5,656
+   * - ``c_link_checked``: flit on a live link under the conservation check
+     - 22,450
+     - 29,055
+     - (no fabric)
+   * - ``c_forced_head``: head leaving a forced box
+     - 0
+     - 2,226
+     - (no fabric)
+
+The unicast test runs with no partition, so its firewall and partition covers are 0 as
+expected, and the partition test covers them.
 
 Depths and what did not close
 -----------------------------
 
 * Credit conservation closes unbounded with abc pdr in seconds, because the counters,
   occupancies and the harness's partner models relate by plain arithmetic.
-* The box's accounting, delivery and firewall properties are bounded. abc pdr ran for
-  9 minutes on them without closing any. We expect the reason is that an inductive proof
-  needs the relation between each shadow-queue entry and the header stored in the
-  matching FIFO slot, which no helper assertion states yet.
-  k-induction was not tried. Each further cycle of bmc3 costs about twice the one before
-  (the 12th cycle did not finish in over a minute), so 11 cycles is the depth that fits
-  the budget beside the fabric. In 11 cycles a data FIFO can fill and drain and a worm of
-  up to 8 flits can cross, both outputs can be dead, revived and resynchronized, and the
-  watched flit can be the last of four entries.
+* The box's accounting, delivery and firewall properties close unbounded by k-induction
+  with k = 5, together with the strengthening assertions listed under Box harness. At
+  k = 3 the induction step already holds, and k = 5 is used so that a fault within four
+  cycles of reset shows as a counterexample rather than as a failed induction step. The
+  pdr run of the earlier, bounded proof (9 minutes without the strengthening, nothing
+  closed) was not repeated with it.
 * The fabric is bounded at 7 cycles. Its 8th cycle did not finish in nearly 3 minutes
-  with bmc3, nor in 4 minutes with smtbmc and yices. A flit needs two cycles per box, so within 7
-  cycles only a packet through a bypassed stage-m box and a bypassed stage-0 box reaches
-  an egress port, and the order check of the watched pair is never exercised. The
-  fabric's properties are therefore weak. Delivery and order rest mainly on the box
-  proof, which covers every box of the fabric, and on the box checker, which runs on all
-  224 boxes in every top-level test.
+  with bmc3, nor in 4 minutes with smtbmc and yices, and with the exchange flags in
+  place bmc3 was again stopped by a 7-minute limit, more than 5 minutes into the 8th
+  cycle. A flit needs two cycles
+  per box, so within 7 cycles only a packet through a bypassed stage-m box and a
+  bypassed stage-0 box reaches an egress port, and the order check of the watched pair
+  is never exercised. The fabric's own properties are therefore weak.
+
+Delivery and order across the fabric rest on the box proof, which covers every stage and
+box number of an 8-port fabric, and on the box checker, which runs on all 224 boxes in
+every top-level test. The composition is not proved. An assume-guarantee proof of the
+fabric would replace each box by the box proof's properties and prove the wiring and the
+stage-m and stage-0 glue, and it would also have to show that every box's surroundings
+in the fabric meet the box harness's rules (credited senders and receivers of the box's
+depth, the resync sequence after a dead mark, and a firewall bit that changes only while
+the box is drained). The last of these is the partition controller's job during a
+switch, which the fabric harness does not run. That proof was not built.
 
 Known limits of the harnesses
 -----------------------------
@@ -964,6 +1067,8 @@ Known limits of the harnesses
 * The fabric holds partitions, stage-m enables and stage-0 bypasses fixed after reset, so
   the switch sequences and a firewall mask change are not covered. Its ports send good
   framing.
+* The strengthening assertions read the box's FIFO slots and output state by
+  hierarchical name, so they exist only in the proof and have no simulation form.
 * In simulation the watched flit is the next accepted flit once the last one has left,
   with the preferred input alternating every cycle. The fabric checker checks
   conservation only on links between two boxes, because the ports' counters are inside
@@ -972,8 +1077,37 @@ Known limits of the harnesses
   It also honours ``uk_fabric_chk.credit_check_enable``. The watched pair of the fabric
   proof has no simulation form, because simulated data words are not unique.
 
-Four deliberate test bugs were applied to copies of the RTL to check that the proofs can
-fail. A route swap in ``uk_box_in`` and a broadcast flit sent on one output without its
-pop in ``uk_box`` failed the accounting at cycles 3 and 4. A data FIFO that refuses its
-4th entry failed credit conservation at cycle 6. The reload bug above passed, for the
-reason given.
+Deliberate test bugs were applied to copies of the RTL to check that the proofs can fail.
+These are test bugs, never switches in the product.
+
+.. list-table:: Deliberate test bugs against ``make formal`` tasks
+   :header-rows: 1
+
+   * - test bug
+     - task
+     - result
+   * - route swap of a stage-m head in ``uk_box_in``
+     - ``delivery``
+     - fails, counterexample at step 2 (shadow route against the FIFO slot)
+   * - firewall drop skipped at stage m in ``uk_box_in``
+     - ``delivery``
+     - fails, counterexample at step 2 (forced box's queued head goes straight)
+   * - flit sent without its pop in ``uk_box``
+     - ``delivery``
+     - fails, counterexample at step 4 (accounting)
+   * - poison bit dropped from forwarded flits in ``uk_box``
+     - ``delivery``
+     - fails, counterexample at step 3 (watched-flit delivery)
+   * - no owner release on a dead input in ``uk_box``
+     - ``delivery``
+     - fails as undecided (induction step fails, no counterexample within 5 cycles)
+   * - data FIFO that refuses its 4th entry
+     - ``credits``
+     - fails, counterexample at cycle 6 (earlier run)
+   * - one credit too many on a watchdog reload in the sending cycle
+     - ``credits``
+     - passes, because output links are never corrupted in the harness (earlier run)
+
+The first four rows were run at k = 5. At k = 3 the third and fourth failed only as
+undecided. We did not find out whether the owner-release test bug can lose or misroute
+a flit, or only breaks a strengthening assertion.
