@@ -89,7 +89,7 @@ coverage:
 # SymbiYosys proofs on one box and on the fabric at 8 ports (dv/formal), in two lanes for
 # two cores. Every task must end in PASS, so a counterexample, an undecided proof, an
 # error or a missing tool fails the target. Run folders and logs are kept in build/formal.
-FORMAL_LANES := "uk_fabric:bmc" "uk_box:credits uk_box:delivery uk_box:reach uk_fabric:reach"
+FORMAL_LANES := "uk_fabric:bmc uk_fabric:order" "uk_box:credits uk_box:delivery uk_box:reach uk_fabric:reach"
 
 formal:
 	rm -rf build/formal && mkdir -p build/formal

@@ -2,6 +2,8 @@
 module uk_fabric_formal
   import uk_pkg::*;
 #(
+    parameter bit FreeDeadMarks = 1'b1,
+    parameter bit CheckLinks = 1'b1,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned StageM = LogPorts,
@@ -120,6 +122,9 @@ module uk_fabric_formal
 
   always_comb begin
     assume (fault_fabric_dead_i[0] == '0);
+    if (!FreeDeadMarks) begin
+      assume (fault_fabric_dead_i == '0);
+    end
     assume (watch_first_i != '0 && watch_second_i != '0 && watch_first_i != watch_second_i);
   end
 
@@ -304,7 +309,7 @@ module uk_fabric_formal
 
       for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
         always_comb begin
-          if (!init_q && link_live) begin
+          if (CheckLinks && !init_q && link_live) begin
             assert ((CountWidth + 1)'(sender_count[vc]) +
                     (CountWidth + 1)'(flit.valid && (flit.vc == 1'(vc))) +
                     (CountWidth + 1)'(receiver_count[vc]) + (CountWidth + 1)'(rsp.credit[vc]) ==
@@ -320,7 +325,7 @@ module uk_fabric_formal
     localparam int unsigned Box = port / 2;
     for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
       always_comb begin
-        if (!init_q && fabric_all_stagem_active[Box] && !fabric_tx_resync[port] &&
+        if (CheckLinks && !init_q && fabric_all_stagem_active[Box] && !fabric_tx_resync[port] &&
             !port_resync_q[port]) begin
           assert ((CountWidth + 1)'(port_count_q[port][vc]) +
                   (CountWidth + 1)'(u_fabric.box_in_count[StageM][port][vc]) +
@@ -346,7 +351,7 @@ module uk_fabric_formal
           stage, label
       )] && flit.valid && flit.head;
       always_comb begin
-        if (!init_q && part_fabric_forced_i[stage][box_of(
+        if (CheckLinks && !init_q && part_fabric_forced_i[stage][box_of(
                 stage, label
             )] && flit.valid && flit.head) begin
           assert (header.source[stage] == 1'(label >> stage));
@@ -482,6 +487,9 @@ module uk_fabric_formal
         end
       end
       cover (arrive[0] != '0);
+      if (!FreeDeadMarks) begin
+        cover ((arrive[1] & delivered_q[0]) != '0);
+      end
       cover (forced_head != '0);
     end
   end
