@@ -846,11 +846,17 @@ flags only hold a stage-m box in the path during a switch, which does not run he
   inside its partition (equal in bit i wherever the stage-i box on its way is forced),
   and the first never reaches a port after the second.
 
+The fabric runs in two bounded tasks. Task ``bmc`` checks all of the above with dead
+marks free, to 7 cycles. Task ``order`` holds every dead mark low and checks only the
+watched pair, to 8 cycles, which is the first depth at which the second word can reach a
+port after the first.
+
 Each harness also has reachability covers, run as their own task (``reach``), which must
 all be hit. In the box the watched flit is delivered on both outputs, delivered while
 the box is forced, and leaves its FIFO with no output to reach (dropped or exempt). In
-the fabric the first watched word reaches an egress port (at cycle 6) and a head leaves
-a forced box (at cycle 4).
+the fabric, with dead marks held low, the first watched word reaches an egress port (at
+cycle 6), a head leaves a forced box (at cycle 4), and the second word reaches a port
+that the first reached before (at cycle 7).
 
 Results
 -------
@@ -948,7 +954,7 @@ Results
      - abc bmc3
      - 7 cycles from reset
      - no counterexample
-     - 80 s (task ``bmc``, with the next three)
+     - 58 s (task ``bmc``, with the next two)
    * - a head leaving a forced box keeps its source bit
      - ``uk_fabric``
      - 8 ports, 16 boxes
@@ -971,18 +977,25 @@ Results
      - 7 cycles from reset
      - vacuous at this depth (the second word cannot reach a port by cycle 6)
      - in ``bmc``
+   * - watched pair, all four checks, with no dead mark
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 8 cycles from reset
+     - no counterexample, order check reachable (cover at cycle 7)
+     - 79 s (task ``order``)
    * - reachability covers
      - ``uk_fabric``
      - 8 ports, 16 boxes
      - smtbmc yices
-     - 7 cycles
-     - all reached by cycle 6
-     - 75 s (task ``reach``)
+     - 8 cycles, no dead mark
+     - all reached by cycle 7
+     - 76 s (task ``reach``)
 
 The run times are from one ``make formal`` on a shared 8-core machine under a load
-average of about 12, where the whole target took 1 min 56 s. Under ``taskset -c 0,1`` it
-took 1 min 44 s, so it fits the CI budget of about 5 minutes on 2 cores. The fabric's
-``bmc`` task runs in one lane and the other four tasks in the second.
+average of about 9, where the whole target took 2 min 19 s. Under ``taskset -c 0,1`` it
+took 2 min 20 s, so it fits the CI budget of about 5 minutes on 2 cores. The fabric's
+``bmc`` and ``order`` tasks run in one lane and the other four tasks in the second.
 
 Checkers in simulation
 ----------------------
@@ -1041,7 +1054,11 @@ Depths and what did not close
   cycle. A flit needs two cycles
   per box, so within 7 cycles only a packet through a bypassed stage-m box and a
   bypassed stage-0 box reaches an egress port, and the order check of the watched pair
-  is never exercised. The fabric's own properties are therefore weak.
+  is never exercised.
+* Task ``order`` reaches 8 cycles by holding every dead mark low and dropping the link
+  and partition checks, so the solver only carries the watched pair. The order check is
+  then exercised (its cover is hit at cycle 7), but only on the shortest paths and with
+  no fault. The fabric's own properties therefore remain weak.
 
 Delivery and order across the fabric rest on the box proof, which covers every stage and
 box number of an 8-port fabric, and on the box checker, which runs on all 224 boxes in
