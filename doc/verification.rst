@@ -724,3 +724,403 @@ pass. PC-2 and PC-3 first failed on two questions the specification left open, w
 ``doc/interface.rst`` now settles: only a packet's own timer expiries count towards its
 retry limit, and a multicast copy sent in the unicast space carries a mark so that it
 leaves the egress as multicast.
+
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on one ``uk_box`` and on ``uk_fabric``, both at 8 ports
+(``-DUK_NUM_PORTS=8``). The harnesses are in ``dv/formal`` and read the RTL through
+``read_slang``. Yosys takes only immediate assertions there, so each harness states its
+properties as plain expressions checked every cycle. The same properties are written as
+concurrent SVA in two bound checkers, ``dv/sva/uk_box_inv_chk.sv`` and
+``dv/sva/uk_fabric_inv_chk.sv``, which are listed in ``dv/sva/sva.f`` and so run in every
+top-level test of ``make test``. Every task must end in PASS. A counterexample, an
+undecided or unknown result, an error or a missing tool fails the target.
+
+Box harness
+-----------
+
+``uk_box_formal`` drives one box with a reset in the first cycle and none after. Stage and
+box number are free constants, so one run covers every box of an 8-port fabric (stages 0
+to 3, stage 3 being stage m). Every other input is free in every cycle, constrained only
+by these rules of the specification:
+
+* Each input link has a sender that spends one credit per flit. While the link is dead
+  the sender may put anything on it. From the cycle after the mark falls it is in resync
+  and sends nothing until the box reports both FIFOs empty with the link idle for two
+  cycles, and then it starts full (Fabric, Dead links). A flit whose framing parity fails
+  is lost with its credit.
+* Each output link ends in a credited FIFO of the box's depth that pops at will, with a
+  free blocked bit. A dead output's receiver ignores the link, flushes one entry a cycle
+  and returns no credit.
+* ``out_resync_i`` is free, but it is high from the cycle after an output's dead mark
+  falls until the receiver is quiet, and it falls only after two quiet cycles, as the
+  fabric drives it.
+* ``forced_i`` changes only while the box is drained (Interchange box, Partition
+  firewall).
+* Dead marks, holds, watchdog limit, generations, flit contents and framing are free.
+
+The watched flit is tracked by ``uk_box_watch`` (``dv/sva``), which sees only the box's
+ports. A pop is not visible at the ports, so it is worked out from the FIFO occupancy:
+the pop of cycle t is the occupancy at t plus the push at t less the occupancy at t+1. A
+shadow queue per input and VC runs one cycle behind the FIFO and holds, for every entry,
+the outputs it may go to (from the header by the routing rules, and from the worm's head
+for a body), a drop mark and a watch mark. The drop mark is set for a head that raised a
+parity, misroute or firewall event and for a body of such a worm or with no open worm.
+The watched flit is any accepted flit for which the free input ``pick_i`` is high. Its
+outputs are exempt from delivery once a dead input, a dead output or a resync of that
+output has been seen since its worm's head arrived.
+
+* Credit conservation, each input link and VC: sender credits, FIFO entries, the credit
+  on its way back and credits lost to framing errors add up to the depth, outside a dead
+  mark and the resync after it.
+* Credit conservation, each output link and VC: box credits, the flit in the output flop,
+  receiver entries and the credit on its way back add up to the depth, outside a dead
+  mark, the cycle after it, its resync and the cycle after the resync.
+* The occupancy moves by the push less 0 or 1 each cycle.
+* Accounting: every flit on an output, except the box's own aborted tails, is an entry
+  popped in the cycle before, not marked for dropping, whose outputs include that one.
+* Delivery: in the cycle after the watched flit leaves its FIFO, every output it may go
+  to and that is not exempt carries it, with the same VC, head, tail, data and poison
+  (poison set for a body with bad data parity).
+* Firewall: while ``forced_i`` is high, every flit on output k is explained by a pop of
+  input k.
+
+Because the watched flit is any flit, accounting and delivery together give
+exactly-once delivery and order per input and VC: a flit leaves in the cycle after its
+own pop and in no other cycle, and the shadow queue pops in arrival order, so a flit that
+left out of order, twice or never would fail one of the two.
+
+The accounting, delivery and firewall properties are not inductive by themselves, because
+an unreachable state can hold a shadow entry that disagrees with the FIFO slot it stands
+for. The harness therefore adds strengthening assertions, proved together with the three
+properties by k-induction (task ``delivery``). They read the FIFO slots and the output
+state of the box by hierarchical name, so they exist only in the proof.
+
+* FIFO slots: occupancies are at most the depth, the write pointer is the read pointer
+  plus the occupancy, a pop was seen only from a nonempty FIFO, and every shadow entry
+  (and the arrival waiting to be written) has the head bit, drop mark and, for a head,
+  the route of its FIFO slot.
+* Watch marks: while a flit is watched exactly one entry of its input and VC carries the
+  mark, and no other entry does. That entry's slot holds the watched data, head, tail and
+  poison bits.
+* Input worms: the tracker's open and discard state of each input worm equals the box's.
+  While a worm is open and not discarded, the last queued entry is not dropped, is no
+  tail and has the worm's route. A body that is not dropped follows an entry of its own
+  worm that is not dropped, is no tail and has the same route.
+* Output ownership: an output VC owned by an input is always an open output worm, and a
+  pending aborted tail has neither owner nor open worm. An output owned by an input is in
+  the route of the body at the front of that input's queue (or of the open worm when the
+  queue is empty). Conversely, a watched body with no head ahead of it owns every output
+  of its route that is not exempt, and an open worm whose head has left owns every output
+  of its route that saw no fault since the head arrived.
+* Firewall: while the box is forced, every queued head that is not dropped, every open
+  worm and every owned output go straight.
+
+Fabric harness
+--------------
+
+``uk_fabric_formal`` connects every port to a sender that obeys its credits, hold and
+resync and sends good framing, and to a receiver FIFO that pops at will. Partition
+masks, stage-m enables, stage-m faults and stage-0 bypasses are free at reset and held
+after it, so no switch sequence runs. Ports send nothing in the first two cycles, while
+the bypass state takes its target. Dead marks at levels 1 to m, the ports' exchange
+flags, generations, watchdog limit and region are free in every cycle. The exchange
+flags only hold a stage-m box in the path during a switch, which does not run here.
+
+* Credit conservation on every link from level m to the ejection links and on the
+  injection links into stage-m boxes in the path, per VC, with the sender that is
+  selected at the time (box or port) and the receiver (box FIFO or port FIFO). A link is
+  exempt while it is dead, in the cycle after, and while its sender is in resync or has
+  just left it.
+* Partition: a head leaving a forced stage-i box keeps bit i of its link equal to bit i of
+  its source.
+* Watched pair: two distinct nonzero data words on one port and VC, each sent at most
+  once and the first before the second. Each reaches an egress port at most once, only a
+  port that its header can reach by the routing rules (bit 0 from the stage-0 box when it
+  is in the path, otherwise from the source after the stage-m exchange), only a port
+  inside its partition (equal in bit i wherever the stage-i box on its way is forced),
+  and the first never reaches a port after the second.
+
+The fabric runs in two bounded tasks. Task ``bmc`` checks all of the above with dead
+marks free, to 7 cycles. Task ``order`` holds every dead mark low and checks only the
+watched pair, to 8 cycles, which is the first depth at which the second word can reach a
+port after the first.
+
+Each harness also has reachability covers, run as their own task (``reach``), which must
+all be hit. In the box the watched flit is delivered on both outputs, delivered while
+the box is forced, and leaves its FIFO with no output to reach (dropped or exempt). In
+the fabric, with dead marks held low, the first watched word reaches an egress port (at
+cycle 6), a head leaves a forced box (at cycle 4), and the second word reaches a port
+that the first reached before (at cycle 7).
+
+Results
+-------
+
+.. list-table:: Formal proofs (``make formal``)
+   :header-rows: 1
+
+   * - property
+     - unit
+     - size
+     - engine
+     - depth
+     - result
+     - run time
+   * - credit conservation, both input links, per VC
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc pdr
+     - unbounded
+     - proved
+     - 10 s (task ``credits``, with the next two)
+   * - credit conservation, both output links, per VC
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc pdr
+     - unbounded
+     - proved
+     - in ``credits``
+   * - FIFO occupancy moves by the push less 0 or 1
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - abc pdr
+     - unbounded
+     - proved
+     - in ``credits``
+   * - accounting of every output flit (exactly once)
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - 24 s (task ``delivery``, with the next six)
+   * - watched-flit delivery (exactly once, in order)
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - firewall: a forced box sends input k only to output k
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: FIFO slots against shadow entries, pointers, occupancies
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: watch marks and the watched slot's contents
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: input worms and routes along each queue
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - strengthening: output ownership and the forced box's queues
+     - ``uk_box``
+     - 8 ports, every stage and box
+     - smtbmc yices, k-induction
+     - unbounded (k = 5)
+     - proved
+     - in ``delivery``
+   * - reachability covers
+     - ``uk_box``
+     - 8 ports
+     - smtbmc yices
+     - 11 cycles
+     - all reached by cycle 3
+     - 4 s (task ``reach``)
+   * - credit conservation on every link, per VC
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - no counterexample
+     - 58 s (task ``bmc``, with the next two)
+   * - a head leaving a forced box keeps its source bit
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - no counterexample
+     - in ``bmc``
+   * - watched pair: at most once per port, only reachable ports, only inside the
+       partition
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - no counterexample
+     - in ``bmc``
+   * - watched pair: order per egress port
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 7 cycles from reset
+     - vacuous at this depth (the second word cannot reach a port by cycle 6)
+     - in ``bmc``
+   * - watched pair, all four checks, with no dead mark
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - abc bmc3
+     - 8 cycles from reset
+     - no counterexample, order check reachable (cover at cycle 7)
+     - 79 s (task ``order``)
+   * - reachability covers
+     - ``uk_fabric``
+     - 8 ports, 16 boxes
+     - smtbmc yices
+     - 8 cycles, no dead mark
+     - all reached by cycle 7
+     - 76 s (task ``reach``)
+
+The run times are from one ``make formal`` on a shared 8-core machine under a load
+average of about 9, where the whole target took 2 min 19 s. Under ``taskset -c 0,1`` it
+took 2 min 20 s, so it fits the CI budget of about 5 minutes on 2 cores. The fabric's
+``bmc`` and ``order`` tasks run in one lane and the other four tasks in the second.
+
+Checkers in simulation
+----------------------
+
+Each checker has a cover on the antecedent of each of its implications, so a run shows
+that the properties were checked and not met vacuously. The counts below are summed over
+every instance and were read from the coverage data of single runs of the coverage build
+that ``make coverage`` uses (``dv/run_tests.py --coverage --only <test>`` and
+``dv/unit/run_units.py box --coverage``). Every run passed with the checkers bound.
+
+.. list-table:: Checker covers in simulation (cycles hit)
+   :header-rows: 1
+
+   * - cover
+     - ``test_unicast_random_backpressure``
+     - ``test_mixed_partitions``
+     - box bench (19 tests)
+   * - ``c_accounted``: plain flit on a box output
+     - 26,940
+     - 47,693
+     - 36,290
+   * - ``c_watched_delivered``: watched flit due and seen
+     - 5,561
+     - 8,765
+     - 3,724
+   * - ``c_firewall_checked``: plain flit out of a forced box
+     - 0
+     - 4,887
+     - 5,656
+   * - ``c_link_checked``: flit on a live link under the conservation check
+     - 22,450
+     - 29,055
+     - (no fabric)
+   * - ``c_forced_head``: head leaving a forced box
+     - 0
+     - 2,226
+     - (no fabric)
+
+The unicast test runs with no partition, so its firewall and partition covers are 0 as
+expected, and the partition test covers them.
+
+Depths and what did not close
+-----------------------------
+
+* Credit conservation closes unbounded with abc pdr in seconds, because the counters,
+  occupancies and the harness's partner models relate by plain arithmetic.
+* The box's accounting, delivery and firewall properties close unbounded by k-induction
+  with k = 5, together with the strengthening assertions listed under Box harness. At
+  k = 3 the induction step already holds, and k = 5 is used so that a fault within four
+  cycles of reset shows as a counterexample rather than as a failed induction step. The
+  pdr run of the earlier, bounded proof (9 minutes without the strengthening, nothing
+  closed) was not repeated with it.
+* The fabric is bounded at 7 cycles. Its 8th cycle did not finish in nearly 3 minutes
+  with bmc3, nor in 4 minutes with smtbmc and yices, and with the exchange flags in
+  place bmc3 was again stopped by a 7-minute limit, more than 5 minutes into the 8th
+  cycle. A flit needs two cycles
+  per box, so within 7 cycles only a packet through a bypassed stage-m box and a
+  bypassed stage-0 box reaches an egress port, and the order check of the watched pair
+  is never exercised.
+* Task ``order`` reaches 8 cycles by holding every dead mark low and dropping the link
+  and partition checks, so the solver only carries the watched pair. The order check is
+  then exercised (its cover is hit at cycle 7), but only on the shortest paths and with
+  no fault. The fabric's own properties therefore remain weak.
+
+Delivery and order across the fabric rest on the box proof, which covers every stage and
+box number of an 8-port fabric, and on the box checker, which runs on all 224 boxes in
+every top-level test. The composition is not proved. An assume-guarantee proof of the
+fabric would replace each box by the box proof's properties and prove the wiring and the
+stage-m and stage-0 glue, and it would also have to show that every box's surroundings
+in the fabric meet the box harness's rules (credited senders and receivers of the box's
+depth, the resync sequence after a dead mark, and a firewall bit that changes only while
+the box is drained). The last of these is the partition controller's job during a
+switch, which the fabric harness does not run. That proof was not built.
+
+Known limits of the harnesses
+-----------------------------
+
+* The box's output links are never corrupted, so the watchdog's credit reload is never
+  taken in the proof. A deliberate test bug that reloads one credit too many on a reload
+  in the sending cycle was not caught. Credits lost on an input link are modelled.
+* Progress is not proved. A flit that never leaves its FIFO breaks no property.
+* An output that saw a dead mark or a resync since the watched flit's worm began is
+  exempt from delivery for that flit, which is coarser than the purge rules.
+* Output flits equal to an aborted tail (head 0, tail 1, poison 1, data 0) are left out of
+  the accounting, including a real poisoned tail with zero data.
+* The fabric holds partitions, stage-m enables and stage-0 bypasses fixed after reset, so
+  the switch sequences and a firewall mask change are not covered. Its ports send good
+  framing.
+* The strengthening assertions read the box's FIFO slots and output state by
+  hierarchical name, so they exist only in the proof and have no simulation form.
+* In simulation the watched flit is the next accepted flit once the last one has left,
+  with the preferred input alternating every cycle. The fabric checker checks
+  conservation only on links between two boxes, because the ports' counters are inside
+  the port units, and it leaves a link out after a parity, overflow or watchdog event
+  until it is next empty with its credits home, because tests corrupt links on purpose.
+  It also honours ``uk_fabric_chk.credit_check_enable``. The watched pair of the fabric
+  proof has no simulation form, because simulated data words are not unique.
+
+Deliberate test bugs were applied to copies of the RTL to check that the proofs can fail.
+These are test bugs, never switches in the product.
+
+.. list-table:: Deliberate test bugs against ``make formal`` tasks
+   :header-rows: 1
+
+   * - test bug
+     - task
+     - result
+   * - route swap of a stage-m head in ``uk_box_in``
+     - ``delivery``
+     - fails, counterexample at step 2 (shadow route against the FIFO slot)
+   * - firewall drop skipped at stage m in ``uk_box_in``
+     - ``delivery``
+     - fails, counterexample at step 2 (forced box's queued head goes straight)
+   * - flit sent without its pop in ``uk_box``
+     - ``delivery``
+     - fails, counterexample at step 4 (accounting)
+   * - poison bit dropped from forwarded flits in ``uk_box``
+     - ``delivery``
+     - fails, counterexample at step 3 (watched-flit delivery)
+   * - no owner release on a dead input in ``uk_box``
+     - ``delivery``
+     - fails as undecided (induction step fails, no counterexample within 5 cycles)
+   * - data FIFO that refuses its 4th entry
+     - ``credits``
+     - fails, counterexample at cycle 6 (earlier run)
+   * - one credit too many on a watchdog reload in the sending cycle
+     - ``credits``
+     - passes, because output links are never corrupted in the harness (earlier run)
+
+The first four rows were run at k = 5. At k = 3 the third and fourth failed only as
+undecided. We did not find out whether the owner-release test bug can lose or misroute
+a flit, or only breaks a strengthening assertion.
