@@ -476,8 +476,6 @@ full list is written to ``build/coverage/missed.txt``.
 Not covered yet
 ===============
 
-* A ninth label and ``FAULT_STATUS`` bit 1 at the top level (unit test only,
-  ``fault_smoke.ninth_label``).
 * Memory errors (code 6) at the top level (unit tests only).
 * A misrouted head forced on a link, and a dead box found by the watchdog in the
   recovery test.
