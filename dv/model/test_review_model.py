@@ -1,11 +1,9 @@
-import pytest
-
 from uk_model import (
+    abort_edge_outcome,
     PRIMARY,
     SECONDARY,
     Config,
     Label,
-    ModelUndefined,
     Packet,
     criterion_fails,
     expected_outcome,
@@ -16,12 +14,14 @@ from uk_model import (
     select_path,
     unreachable_pairs,
 )
-from uk_model.config import PART_ERROR_ABORTED, PART_ERROR_NONE, PART_ERROR_REGION
+from uk_model.config import PART_ERROR_ABORTED, PART_ERROR_NONE, PART_ERROR_REGION, PART_ERROR_TIMEOUT
 from uk_model.registers import (
+    ABORT_RESULT_EDGE,
     PART_CMD_ABORT,
     access_refused,
     part_abort,
     part_command,
+    part_command_action,
     register_by_name,
 )
 
@@ -79,13 +79,48 @@ def test_purge_is_copied_with_the_configuration():
     assert config.link_purged(2, 7) and not config.link_purged(2, 6)
 
 
-def test_purged_link_enables_no_stage_m_box():
-    # Stage-m enables follow labels and bypassed stage-0 boxes only (register map), so a purge
-    # alone leaves the secondary path missing and the pairs across it unreachable.
+def across(config, stage, link):
+    return [(s, d) for s in range(config.num_ports) for d in config.partition(s)
+            if path_links(s, d, config.m)[stage] == link]
+
+
+def test_purged_link_enables_stage_m_like_a_label():
+    # A purge alone enables every stage-m box of its partition (fault configuration), so the
+    # pairs across the purged link detour instead of being refused.
     config = Config(purged=frozenset({(3, 0)}))
-    assert config.stagem_enable_mask() == 0
-    across = [(s, d) for s in range(64) for d in range(64) if path_links(s, d, 6)[3] == 0]
-    assert across and all(not pair_reachable(config, s, d) for s, d in across)
+    assert config.stagem_enable_mask() == 0xFFFFFFFF
+    assert config.stagem_enable_mask() == Config(labels=[Label(stage=3, link=0)]).stagem_enable_mask()
+    pairs = across(config, 3, 0)
+    assert pairs and all(select_path(config, s, d) == SECONDARY for s, d in pairs)
+    assert not unreachable_pairs(config)
+    # A purge routes exactly like a label on the same link, with no other label present.
+    labelled = Config(labels=[Label(stage=3, link=0)])
+    for source in range(64):
+        for dest in range(64):
+            assert select_path(config, source, dest) == select_path(labelled, source, dest)
+    # A faulty stage-m box stays off whatever its partition holds.
+    cut = Config(purged=frozenset({(3, 0)}), stagem_box_fault=1 << 0)
+    assert cut.stagem_enable_mask() == 0xFFFFFFFE
+    assert cut.copy().stagem_enable_mask() == 0xFFFFFFFE
+
+
+def test_purged_link_enables_only_its_partition():
+    # Halves: a purged link belongs to the partition of the port with its number.
+    halves = [0x1F] * 64
+    upper = Config(free_mask=halves, purged=frozenset({(2, 40)}))
+    assert upper.stagem_enable_mask() == 0xFFFF0000
+    pairs = across(upper, 2, 40)
+    assert pairs and all(select_path(upper, s, d) == SECONDARY for s, d in pairs)
+    assert not unreachable_pairs(upper)
+    lower = Config(free_mask=halves, purged=frozenset({(5, 7)}))
+    assert lower.stagem_enable_mask() == 0x0000FFFF
+    # A purge outside a partition leaves that partition's boxes bypassed.
+    quarters = [0x0F] * 64
+    quarter = Config(free_mask=quarters, purged=frozenset({(4, 17)}))
+    assert quarter.stagem_enable_mask() == 0x0000FF00
+    # Purges in both halves enable both.
+    both = Config(free_mask=halves, purged=frozenset({(2, 40), (5, 7)}))
+    assert both.stagem_enable_mask() == 0xFFFFFFFF
 
 
 # RETRY LIMIT AND PARTITION ABORT
@@ -118,5 +153,61 @@ def test_abort_keeps_old_masks():
     # A rejected region reports code 1 whatever comes later.
     code, after = partition_command_outcome(config, 32, 0x0F, [0x0F] * 64, aborted=True)
     assert code == PART_ERROR_REGION and after.free_mask == config.free_mask
-    with pytest.raises(ModelUndefined):
-        partition_command_outcome(config, 32, 0x1F, halves, abort_meets_switch=True)
+    # An abort in the cycle of the switch wins: code 3 and the old masks.
+    code, after = partition_command_outcome(config, 32, 0x1F, halves, abort_meets_switch=True)
+    assert code == PART_ERROR_ABORTED and after.free_mask == config.free_mask
+
+
+def test_abort_edge_against_the_switch():
+    # Edges from the one that completes the go on an idle region. The masks change on the
+    # 7th, and an abort completing on the 6th reaches the controller in the switch cycle.
+    config = Config(free_mask=[0x1F] * 64)
+    halves = [0x1F] * 32 + [0x0F] * 32
+    for edge in range(1, 7):
+        code, after = abort_edge_outcome(config, 32, 0x1F, halves, edge)
+        assert code == PART_ERROR_ABORTED and after.free_mask == config.free_mask, edge
+    for edge in (7, 8, 40):
+        code, after = abort_edge_outcome(config, 32, 0x1F, halves, edge)
+        assert code == PART_ERROR_NONE and after.partition(40) == set(range(32, 48)), edge
+    assert ABORT_RESULT_EDGE == 2
+
+
+def test_same_cycle_partition_events():
+    config = Config(free_mask=[0x1F] * 64)
+    halves = [0x1F] * 32 + [0x0F] * 32
+    cases = (
+        (dict(aborted=True, timed_out=True), PART_ERROR_ABORTED),  # software or label abort and expiry
+        (dict(aborted=True, abort_meets_switch=True), PART_ERROR_ABORTED),  # software and label abort
+        (dict(timed_out=True), PART_ERROR_TIMEOUT),  # expiry alone, or expiry and switch
+        (dict(abort_meets_switch=True, timed_out=True), PART_ERROR_ABORTED),
+    )
+    for events, expected in cases:
+        code, after = partition_command_outcome(config, 32, 0x1F, halves, **events)
+        assert code == expected and after.free_mask == config.free_mask, events
+    # A rejected region reports code 1 whatever meets it.
+    code, _ = partition_command_outcome(config, 32, 0x0F, [0x0F] * 64, abort_meets_switch=True, timed_out=True)
+    assert code == PART_ERROR_REGION
+
+
+def test_busy_access_rules():
+    command = register_by_name("PART_CMD").address
+    timeout = register_by_name("PART_TIMEOUT").address
+    mask = register_by_name("PART_MASK5").address
+    for address in (timeout, mask):
+        assert access_refused(address, True, busy=True, data=0x10)
+        assert not access_refused(address, True, busy=False, data=0x10)
+    assert not access_refused(timeout, False, busy=True)
+    # Strobe 3 low sets no abort bit, so the write is refused like any other while busy.
+    assert access_refused(command, True, busy=True, data=part_abort(), strobe=0x7)
+    assert not access_refused(command, True, busy=True, data=part_abort(), strobe=0x8)
+    assert not access_refused(command, True, busy=False, data=part_abort(), strobe=0x7)
+    # Commits are taken while busy.
+    for name in ("CFG_COMMIT", "FAULT_COMMIT"):
+        assert not access_refused(register_by_name(name).address, True, busy=True, data=1)
+    # While busy only the abort acts; while idle bit 30 does nothing and bit 31 starts.
+    both = part_command(32, 0x1F) | PART_CMD_ABORT
+    assert part_command_action(both, busy=True) == "abort"
+    assert part_command_action(both, busy=False) == "go"
+    assert part_command_action(part_abort(), busy=False) is None
+    assert part_command_action(part_command(32, 0x1F), busy=True) is None
+    assert part_command_action(both, busy=False, strobe=0x7) is None

@@ -1,7 +1,5 @@
 from dataclasses import dataclass, field
 
-from .delivery import ModelUndefined
-
 NUM_LABELS = 8
 FULL_MASK_64 = 0x3F
 
@@ -122,14 +120,23 @@ class Config:
     def stage0_bypass(self, box):
         return bool(self.stage0_box_fault >> box & 1)
 
+    def purge_in_partition(self, members):
+        """A purged link belongs to the partition of the port with its number."""
+        return any(link in members for _, link in self.purged)
+
     def stagem_enable(self, box):
-        """Stage-m box b is enabled when healthy and its partition needs it (or STAGEM_FORCE)."""
+        """Stage-m box b is enabled when healthy and its partition needs it (or STAGEM_FORCE).
+
+        The partition of port 2b needs it for a label, a purged link or a bypassed stage-0 box.
+        """
         if self.stagem_box_fault >> box & 1:
             return False
         if self.stagem_force:
             return True
         members = self.partition(2 * box)
         if any(self.label_in_partition(label, members) for label in self.valid_labels()):
+            return True
+        if self.purge_in_partition(members):
             return True
         return any(self.stage0_bypass(port >> 1) for port in members)
 
@@ -209,21 +216,39 @@ PART_ERROR_TIMEOUT = 2
 PART_ERROR_ABORTED = 3
 
 
-def partition_command_outcome(config, base, mask, new_masks, aborted=False, abort_meets_switch=False):
+# Rising edges from the one that completes the go on an idle region to the switch.
+SWITCH_EDGE_IDLE = 7
+
+
+def partition_command_outcome(config, base, mask, new_masks, aborted=False, abort_meets_switch=False,
+                              timed_out=False):
     """Result code and configuration after a command.
 
     A rejected region reports code 1 before any abort can reach it. An abort (``PART_CMD``
-    bit 30 while busy, or a label in the region) that comes before the switch ends the
-    command with code 3, and the region resumes with its old masks.
+    bit 30 while busy, or a label in the region) that comes before the switch or in its
+    cycle ends the command with code 3, and the region resumes with its old masks. An abort
+    wins over a timeout expiry in the same cycle, and a timeout wins over the switch. An
+    abort after the switch is ignored.
     """
     code = partition_command_error(config, base, mask, new_masks)
     if code:
         return code, config.copy()
-    if abort_meets_switch:
-        raise ModelUndefined("abort in the cycle of the switch: the outcome is the same-cycle table's")
-    if aborted:
+    if aborted or abort_meets_switch:
         return PART_ERROR_ABORTED, config.copy()
+    if timed_out:
+        return PART_ERROR_TIMEOUT, config.copy()
     return PART_ERROR_NONE, apply_partition_command(config, base, mask, new_masks)
+
+
+def abort_edge_outcome(config, base, mask, new_masks, edge):
+    """Outcome of a software abort whose write completes on rising edge `edge` after the go.
+
+    On an idle region the masks change on the 7th edge. An abort completing on the 6th edge
+    reaches the controller in the switch cycle and wins.
+    """
+    before = edge < SWITCH_EDGE_IDLE - 1
+    meets = edge == SWITCH_EDGE_IDLE - 1
+    return partition_command_outcome(config, base, mask, new_masks, aborted=before, abort_meets_switch=meets)
 
 
 def head_allowed(config, link, source, dest):

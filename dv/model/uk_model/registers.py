@@ -122,13 +122,17 @@ IRQ_LINK_EVENT = 1 << 6
 IRQ_FIFO_OVERFLOW = 1 << 7
 IRQ_PORT_FAULT = 1 << 8
 
-BUSY_REFUSED = ("PART_CMD",)
+BUSY_REFUSED = ("PART_CMD", "PART_TIMEOUT")
+
+# PART_STATUS shows an abort's error from this rising edge after the abort write completes.
+ABORT_RESULT_EDGE = 2
 
 
-def access_refused(address, write, privileged=True, busy=False, num_ports=NUM_PORTS, data=0):
+def access_refused(address, write, privileged=True, busy=False, num_ports=NUM_PORTS, data=0, strobe=0xF):
     """True when the slave must answer PSLVERR and change nothing.
 
-    A PART_CMD write with the abort bit is never refused for being busy.
+    A PART_CMD write with the abort bit is never refused for being busy. A write whose byte
+    strobe 3 is low sets no abort bit, so while busy it is refused like any PART_CMD write.
     """
     register = {r.address: r for r in build_register_map(num_ports)}.get(address)
     if register is None:
@@ -137,10 +141,22 @@ def access_refused(address, write, privileged=True, busy=False, num_ports=NUM_PO
         return False
     if not register.writable() or not privileged:
         return True
-    if register.name == "PART_CMD" and data & PART_CMD_ABORT:
+    if register.name == "PART_CMD" and data & strobe_bits(strobe) & PART_CMD_ABORT:
         return False
     return busy and (register.name in BUSY_REFUSED or register.name.startswith("PART_MASK") and
                      not register.name.startswith("PART_MASK_ACTIVE"))
+
+
+def part_command_action(data, busy, strobe=0xF):
+    """What a taken PART_CMD write does: "abort", "go" or None.
+
+    While busy only the abort bit acts and bit 31 starts nothing. While idle bit 30 does
+    nothing, and a write with bits 30 and 31 starts a command.
+    """
+    value = data & strobe_bits(strobe)
+    if busy:
+        return "abort" if value & PART_CMD_ABORT else None
+    return "go" if value & PART_CMD_GO else None
 
 
 def strobe_bits(strobe):
