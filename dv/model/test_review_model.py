@@ -1,10 +1,10 @@
 from uk_model import (
-    abort_edge_outcome,
     PRIMARY,
     SECONDARY,
     Config,
     Label,
     Packet,
+    abort_edge_outcome,
     criterion_fails,
     expected_outcome,
     pair_reachable,
