@@ -20,7 +20,7 @@ from faults import (
     published_labels,
     wait_register,
 )
-from partitions import EgressRecorder, command_result, issue_command, read_active_masks, wait_command, write_refused
+from partitions import ApbPort, EgressRecorder, command_result, issue_command, read_active_masks, wait_command, write_refused
 from tb import TEST_TIMEOUT_US, TestFailure, setup, unsigned
 from uk_model import SECONDARY, Label, criterion_fails, purged_links, select_path, unreachable_pairs
 from uk_model.config import PART_ERROR_ABORTED, head_allowed
@@ -584,6 +584,139 @@ async def test_cr11_labels_toggled_under_traffic(dut):
     tb.log.info(f"{tb.board.good_copies} copies delivered, {len(tb.board.errored_copies)} error copies "
                 f"after label sets, {len(in_clear)} while the labels were cleared")
     assert not in_clear, f"error-flagged copies while healthy boxes left the path: {in_clear[:5]}"
+
+
+# EXCHANGE HEADS SWEPT ACROSS A LABEL CLEAR
+# While SWITCH_LABELS are held, data from the even sources 16-62 to the odd ports 1-15 and
+# acknowledgments from the even ports 0-14 to the odd sources 1-15 take the exchange path,
+# and nothing else does. Each sweep packet starts, and each held consumer is released, at
+# its own offset from the edge that completes the clearing FAULT_COMMIT. At zero load a
+# port commits a head a fixed number of cycles after it starts, so some head is committed
+# in every cycle around the one in which the ports and the fabric see the enables fall.
+SWEEP_ROUNDS = 8
+SWEEP_DATA_SOURCES = list(range(16, 64, 2))  # stage-m boxes 8-31
+SWEEP_ACK_PAIRS = [(2 * index + 1, 14 - 2 * index) for index in range(8)]  # stage-m boxes 0-7
+SWEEP_ACK_DESTS = {dest for _, dest in SWEEP_ACK_PAIRS}
+SWEEP_BEATS = 4
+SWEEP_SPAN = 40  # cycles after the commit that cover every offset
+SWEEP_LEAD = 12  # cycles from the end of the shadow writes to the clearing commit
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_exchange_heads_swept_across_label_clear(dut):
+    tb = await fault_setup(dut, seed=439)
+    apb = ApbPort(tb)
+    commit_address = tb.registers["FAULT_COMMIT"].address
+    data_first = {}  # (round, source) -> path bit of the first data head at level m
+    ack_first = {}  # (round, dest) -> path bit of the first acknowledgment head from dest
+    bypassed = []
+    current = [None]
+
+    def watch(key, value, cycle):
+        if not (is_valid(value) and bit(value, FLIT_HEAD)):
+            return
+        header = head_header(value)
+        if header.path and key[1] == header.source:
+            bypassed.append((cycle, header.source, header.dest, "ack" if header.ack else "data"))
+        if current[0] is None:
+            return
+        if header.ack and header.source in SWEEP_ACK_DESTS:
+            ack_first.setdefault((current[0], header.source), header.path)
+        elif not header.ack and header.source in SWEEP_DATA_SOURCES:
+            data_first.setdefault((current[0], header.source), header.path)
+
+    probe = Probe(tb, {(LEVEL_M, link): tb.link_flit(LEVEL_M, link) for link in range(tb.num_ports)}, watch)
+    held_mask = sum(1 << dest for dest in SWEEP_ACK_DESTS)
+    data_offsets = {}  # (round, source) -> offset
+    ack_offsets = {}  # (round, dest) -> offset
+    for round_index in range(SWEEP_ROUNDS):
+        # Labels in, and every stage-m box in the path.
+        current[0] = None
+        slots = list(SWITCH_LABELS)
+        for index, label in enumerate(slots):
+            await tb.write(f"SW_LABEL{index}", label.to_register())
+        await tb.write("FAULT_COMMIT", 1)
+        tb.config.labels = slots
+        await wait_published(tb, slots, limit=2000)
+        await wait_register(tb, "STAGEM_ACTIVE", lambda value: value == 0xFFFFFFFF, limit=2000)
+        await tb.cycles(50)
+
+        # One packet waits in front of each held consumer, so its acknowledgment leaves on
+        # the release.
+        tb.egress_hold |= held_mask
+        for source, dest in SWEEP_ACK_PAIRS:
+            tb.random_packet(source, dest, beats=SWEEP_BEATS)
+        await tb.cycles(120)
+        for index in range(8):
+            await tb.write(f"SW_LABEL{index}", 0)
+
+        # Offsets r to r + 23 for data, and 4i + r mod 4 for the acknowledgments.
+        edge = tb.cycle + SWEEP_LEAD
+        starts = {}
+        for index, source in enumerate(SWEEP_DATA_SOURCES):
+            offset = round_index + index
+            data_offsets[(round_index, source)] = offset
+            starts.setdefault(edge + offset, []).append(("data", source))
+        for index, (source, dest) in enumerate(SWEEP_ACK_PAIRS):
+            offset = 4 * index + round_index % 4
+            ack_offsets[(round_index, dest)] = offset
+            starts.setdefault(edge + offset, []).append(("release", dest))
+
+        def start(cycle):
+            for kind, port in starts.pop(cycle, []):
+                if kind == "data":
+                    tb.random_packet(port, 1 + 2 * (port // 2 % 8), beats=SWEEP_BEATS)
+                else:
+                    tb.egress_hold &= ~(1 << port)
+            if not starts:
+                tb.cycle_hooks.remove(start)
+
+        tb.cycle_hooks.append(start)
+        current[0] = round_index
+        _, error, completed = await apb.access(commit_address, write=True, data=1, at=edge)
+        assert not error and completed == edge, f"clearing commit at edge {completed}, error {error}"
+        tb.config.labels = [None] * 8
+        await tb.cycles(SWEEP_SPAN)
+        assert not starts, f"sweep starts left over: {sorted(starts)}"
+        await wait_published(tb, [None] * 8, limit=2000)
+        await tb.drain(limit=5000)
+        assert tb.egress_hold == 0
+        await wait_register(tb, "STAGEM_ACTIVE", lambda value: value == 0, limit=3000)
+        tb.log.info(f"round {round_index}: data paths by offset "
+                    f"{sorted((data_offsets[(round_index, s)], data_first.get((round_index, s))) for s in SWEEP_DATA_SOURCES)}, "
+                    f"acknowledgment paths by offset "
+                    f"{sorted((ack_offsets[(round_index, d)], ack_first.get((round_index, d))) for d in SWEEP_ACK_DESTS)}")
+    current[0] = None
+    await tb.cycles(50)
+    probe.stop()
+
+    assert not bypassed, (
+        f"{len(bypassed)} heads routed to the exchange reached stage m-1 after their box left "
+        f"(cycle, source, dest, kind): {bypassed[:5]}")
+    ports = (await tb.read("LINK_EVENT_PORTS_LO"), await tb.read("LINK_EVENT_PORTS_HI"))
+    assert ports == (0, 0), f"port link events on healthy links: LINK_EVENT_PORTS {ports[0]:#x} {ports[1]:#x}"
+    assert not tb.board.errored_copies, f"error-flagged copies: {tb.board.errored_copies[:5]}"
+
+    # The sweep must straddle the clear in every round: each data head started at an offset
+    # below the boundary took the exchange path, each one at or above it the primary path,
+    # and the last exchange offset and the first primary offset are adjacent.
+    missing = [key for key in data_offsets if key not in data_first]
+    assert not missing, f"no data head seen at level m for (round, source) {missing[:5]}"
+    for round_index in range(SWEEP_ROUNDS):
+        paths = sorted((data_offsets[key], data_first[key]) for key in data_offsets if key[0] == round_index)
+        exchanged = [offset for offset, path in paths if path]
+        straight = [offset for offset, path in paths if not path]
+        assert exchanged and straight, f"round {round_index}: the data sweep missed the clear, {paths}"
+        assert max(exchanged) + 1 == min(straight), f"round {round_index}: data paths not split at one cycle, {paths}"
+    missing = [key for key in ack_offsets if key not in ack_first]
+    assert not missing, f"no acknowledgment head seen at level m for (round, dest) {missing[:5]}"
+    # The clear is published a fixed number of edges after the commit, so the same split
+    # holds for the acknowledgments over all rounds.
+    ack_paths = sorted((ack_offsets[key], ack_first[key]) for key in ack_offsets)
+    exchanged = [offset for offset, path in ack_paths if path]
+    straight = [offset for offset, path in ack_paths if not path]
+    assert exchanged and straight, f"the acknowledgment sweep missed the clear, {ack_paths}"
+    assert max(exchanged) + 1 == min(straight), f"acknowledgment paths not split at one cycle, {ack_paths}"
 
 
 # PARTITION COMMAND ABORTED BY SOFTWARE
