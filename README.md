@@ -31,10 +31,13 @@ targets IHP SG13G2.
   overflow counts with a threshold and leak, or written by software, with box-fault
   inference, a two-step publication that switches stage-m boxes in before the labels
   steer traffic onto them, and generation bumps that wait until no head of the previous
-  generation is held.
+  generation is held. A fault that finds the eight label slots full is purged, and the
+  sources route around it like a label. The published fault state reaches the ports and
+  the fabric through one register stage per group of eight ports and one for the fabric.
 - Partitions set by free-bit masks, with a firewall in every forced box, a per-partition
-  multicast token, and partition commands under traffic (hold, drain, switch, release,
-  timeout and abort by a label in the region).
+  multicast token, and partition commands under traffic (hold, drain, switch, hold until
+  the fault manager has published the new partitions, release), with a timeout, an abort
+  by a label in the region and an abort by software.
 - APB4 registers with shadowed configuration and an interrupt. The C header is
   `sw/uk_min_regs.h`.
 
@@ -49,6 +52,8 @@ targets IHP SG13G2.
 | `dv/unit/` | unit testbenches of every unit, and the units' own tests |
 | `dv/protocol/` | the Murphi models of the end-to-end protocol |
 | `dv/mutants/` | the mutant table and the scripts that draw and run it |
+| `dv/formal/` | the SymbiYosys harnesses and tasks of `make formal` |
+| `dv/coverage/` | the coverage exclusions and the report script of `make coverage` |
 | `doc/` | specification (`interface.rst`, `registers.rst`), architecture, unit notes, protocol, verification, synthesis and design review |
 | `syn/` | OpenROAD flow configuration, SDC and scripts for `make synth` |
 | `sw/` | the C register header |
@@ -56,21 +61,25 @@ targets IHP SG13G2.
 ## Use
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python packages,
-then runs `make lint`, `make elab` and `make test` and closes with `N passed, N failed`.
+starts `make lint`, `make elab` and `make formal` beside the test build, then runs
+`make test`, `make coverage` and `make mutants`, and closes with `N passed, N failed`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` on `uk_min` at 8 ports and on each unit alone at 64, slang on `uk_min` at 64 and 8 ports |
 | `make elab` | Yosys through `read_slang`, flattened, checks for latches, loops, undriven and multiply driven nets (8 ports in CI; `ELAB_PORTS=64` for the full size) |
-| `make test` | the top-level tests at 64 ports and every unit testbench |
-| `make test-units` | the unit testbenches alone |
-| `make model` | the Murphi protocol models (outside CI) |
+| `make test` | the top-level tests at 64 ports and every unit testbench, on one coverage-instrumented build |
+| `make test-units` | the unit testbenches alone (`python dv/unit/run_units.py <bench>` for one) |
+| `make coverage` | merges the line, branch and cover-point counts of the test run and checks them against 90% and every cover point (`COVERAGE_REUSE=1` takes the data of the `make test` just run) |
+| `make formal` | SymbiYosys proofs on one `uk_box` and on the fabric at 8 ports (`dv/formal`) |
 | `make mutants` | applies every mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
-| `make synth` | OpenROAD flow on IHP SG13G2, unit by unit (outside CI, about 50 minutes) |
+| `make model` | the Murphi protocol models (outside CI) |
+| `make synth` | OpenROAD flow on IHP SG13G2 to timing after synthesis, unit by unit (outside CI, about 50 minutes) |
+| `make pnr` | OpenROAD flow on IHP SG13G2 through routing, unit by unit, and the gate-level checks (outside CI, several hours) |
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, rumur for `make model`,
-and Python with the packages in `dv/requirements.txt` (cocotb 2.1, cocotbext-axi,
-cocotbext-apb).
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices
+and abc, rumur for `make model`, Icarus Verilog for the gate-level checks, and Python
+with the packages in `dv/requirements.txt` (cocotb 2.1, cocotbext-axi, cocotbext-apb).
 
 The port count is the package constant `uk_pkg::NumPorts`, 64 unless the define
 `UK_NUM_PORTS` sets it (`+define+UK_NUM_PORTS=8` in Verilator, `-DUK_NUM_PORTS=8` in
@@ -124,72 +133,88 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 Failing tests (`dv/known_issues.txt`): none at this landing.
 
 Not built yet:
-- Formal proofs (SymbiYosys), coverage measurement and `make pnr` are not set up.
-- The ejection link's own watchdog and the injection link's receiver events do not reach
-  `LINK_EVENT`.
+- The fabric proof is bounded at 7 cycles (8 for the watched pair's order with every dead
+  mark low), so it reaches an egress port only through bypassed stage-m and stage-0 boxes.
+  Delivery and order across the whole fabric rest on the unbounded box proofs, the box
+  checker on all 224 boxes in simulation and the tests. The assume-guarantee split that
+  would carry the box proofs to the fabric is not built (`doc/verification.rst`).
+- LAYOUT_STATUS
 
 Missed targets:
-- CI aims at about ten minutes on 8 cores. It took 16 min 14 s (figures above). On 2 cores
-  it took 47 min, within the 60-minute limit but with a margin of only 13 minutes. The
-  remaining time is mostly the unit benches, the 117 MB parent of the top-level model
-  and the mutants that rebuild a bench.
+- CI_STATUS
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - `make synth` runs unit by unit in about 50 minutes (3 threads, 5.5 GB peak); the whole
   block as one netlist was estimated at over ten hours. Paths between units other than
-  the fabric and its boxes are covered only by the 2.5 ns port budgets.
+  the fabric and its boxes are covered only by the 2.5 ns port budgets. The synthesis
+  table in `doc/synthesis.rst` is from the revision before the fault state registers and
+  the other fixes of this landing; `make synth` was not rerun on them.
 
 Weaknesses found by the designers, the verifiers and review:
 - The simulation build sees each hierarchical block as one function of all its inputs,
   so the parent settles false combinational loops by iterating (`UNOPTFLAT` is waived for
   that build), and the interfaces of the block instances are a large part of the parent's
-  C++ (about 40% of the variable references in the fabric bench's parent). The model
-  itself takes about 87% of a test's run time and the testbench's Python about 8%
-  (`perf` over `test_perf`).
+  C++. The model takes most of a test's run time.
 - Verilator lints the fabric with its 224 boxes only at 8 ports; at 64 ports the fabric
-  is checked by slang and by the unit lint of `uk_box`.
+  is checked by slang and by the unit lint of `uk_box`. The bound checkers are not linted
+  by slang, which reports an enum bound to a plain vector in `uk_fault_mgr_chk`.
 - The parent pass of the hierarchical build first stops at the binds of the blocks'
   checkers, which is expected, and is rerun with `UK_HIER_PARENT`
   (`dv/verilator_hier.py`).
-- A partition command with timeout 0 waits for ever behind a stopped tile or a consumer
-  that holds `tready` low. Only a reset ends it, because `PART_CMD` is refused while busy.
-- The transmitter reports idle to the partition controller with a watchdog aborted tail
-  pending or injection credits not home (found by reading); such a tail can enter the
-  fabric after the switch.
-- After a partition switch a new partition runs with the enables of its old parts until
-  its update is published, so a pair that needs a newly enabled box is refused for a few
-  tens of cycles.
-- A purged (ninth) link has no label, so pairs across it lose packets until software
-  acts. Box faults are inferred from two links only at stage 0 and at stage m.
-- The generation bump's wait for stale heads holds back the whole second step of an
-  update, so another partition's change in the same update waits too; its effect on
-  recovery time was not measured.
+- A box entering the path, or a stage-0 box returning, holds the fabric's switch done
+  until its senders reach a worm boundary. If one update carries changes of two
+  partitions, a stalled consumer in one delays the other's publication, up to the fault
+  manager's bound of 16,383 cycles. A healthy box leaving the path no longer does.
+- The generation bump's wait for stale heads holds back the whole second step of a table
+  update, so another partition's change in the same update waits too. A partition
+  command no longer waits for it (the region update after a switch). Its effect on
+  recovery time was not measured, and a restarted update can now add bumps that each
+  wait.
+- Partition commands end within the fault manager's bound after the switch
+  (2 x 16,383 + 16 cycles, reasoned through its states and asserted in the checkers, not
+  proved). Only the publication or a reset ends a command once its masks have switched.
+- A transmitter whose injection link keeps losing credits (a dead injection link behind a
+  bypassed stage-m box) repeats watchdog aborts, so it may not report idle to a partition
+  command until the mark clears; the command's timeout or abort ends the wait.
+- After a faulty stage-m box is cut, a head its port had already committed to the exchange
+  path goes to stage m-1 and is dropped as a misroute counted against the port's
+  injection link. The exchange flag is broader than needed: an acknowledgment with no
+  clean path holds it until sent or dropped.
+- With several purged links, a commit's release and the new purge can take two step twos,
+  so a partition is bumped twice. A purged (ninth) link is found only after the threshold
+  like any label; box faults are inferred from two links only at stage 0 and at stage m.
+- The reset values of the configuration are written twice, in `uk_csr` and in the fault
+  state registers of `uk_min`.
 - Labels that the fault manager makes from error counts are not refused while the
   watchdog limit is zero; only software commits are.
 - An event in a leak-tick cycle is neither counted nor leaked by the fault manager's
-  counters; the notes call this "cancels the tick", which could be read otherwise.
+  counters.
 - A `PORT_FAULT` bit is the OR of a port's two links; software reads `LINK_EVENT[p]` to
-  tell which.
+  tell which. An ejection watchdog is counted against the port and against the level-0
+  link (level 1 behind a bypassed stage-0 box), because the sender cannot tell a stopped
+  box from a port that returns no credits.
 - A unicast that waits for its stage-m box blocks the tile's later packets to other
   destinations, a waiting resend blocks the buffer worms behind it, and a multicast tree
   waits while any member's box switches in. A held acknowledgment can be overtaken by a
   younger one.
 - Only expiries of a packet's own timer count towards the retry limit, so the fourth
   packet queued to one slow destination is reported only after about four times the
-  limit's timeouts.
+  limit's timeouts. With the retry limit on after reset (4), a consumer that stalls for
+  more than about 4,096 cycles gets packets reported that may still be delivered.
 - The copy mark of a multicast copy in the unicast space (the top `seq` bit) is defined
   in `uk_ni_tx_pkg` and again as `SeqWidth-1` in `uk_ni_rx`.
-- After a healthy stage-m box leaves, a head still sent on the exchange path is dropped
-  as a misroute at stage m-1 and counted against a healthy link. An overflow on an
-  injection link reaches only the box overflow record, not the link counters.
+- The top-level test of the stage-m leave (`test_review_fixes.test_cr11_labels_toggled_under_traffic`)
+  also passed on the revision before the fix, so the fault is shown only by the fabric
+  bench (`fabric_smoke.exchange_head_around_healthy_leave`).
 - No test catches the removal of the stale bit's last cycle of stretch in the fabric.
 - The fabric bench's directed switching cases use one or two boxes of each role, it has
   no reset under traffic and it never forces `tap_rsp`.
 - The zero-load latencies sit exactly on their targets (18 and 20 cycles), with no margin.
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
-- Synthesis is before placement with ideal wires. The fault manager's published state
-  and the watchdog limit fan out unregistered to every interface and box (2.44 ns of
-  slow-corner slack in `uk_ni_tx`, 4.55 ns in the fabric with its boxes). The fault
-  manager's 448 link counters are about 113,000 cells.
+- Synthesis is before placement with ideal wires. The fault manager's 448 link counters
+  are about 113,000 cells.
+- Some lines that every test runs are counted as never reached by Verilator's coverage
+  (loop bodies in `always_comb` blocks and lines in functions), and a few arms have no
+  test yet (`doc/verification.rst`, Coverage).
 - The protocol models are bounded (at most five packets per pair, one loss, two faults,
   two members with three multicast values).
