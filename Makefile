@@ -19,7 +19,7 @@ endif
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 
-.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units model mutants mutants-draw synth clean
+.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units model mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -88,6 +88,17 @@ mutants:
 # an hour); the whole block as one netlist was estimated at over ten hours.
 synth:
 	bash syn/synth_units.sh && bash syn/summary.sh
+
+# Layout of every unit through the whole OpenROAD flow, one run after another. Units
+# over 40,000 cells at 64 ports run at 16, and the fabric at 16 takes one hardened box
+# as a block.
+PNR_RUNS := UNIT=uk_box UNIT=uk_ni_rx UNIT=uk_part_ctl UNIT=uk_ni_tx UNIT=uk_csr \
+	UNIT=uk_fault_mgr,NUM_PORTS=16 UNIT=uk_fabric,NUM_PORTS=16
+
+pnr:
+	status=0; \
+	for run in $(PNR_RUNS); do bash syn/synth.sh LAYOUT=1 $${run//,/ } || status=1; done; \
+	bash syn/summary.sh layout && exit $$status
 
 clean:
 	rm -rf build

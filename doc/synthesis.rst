@@ -60,9 +60,11 @@ of the period is left to them and to the wires outside the block.
    * - output load
      - 10 fF
 
-There is one timing exception. ``rst_ni`` is a false path, because it is asserted
-asynchronously and released through the two-flop reset synchronizer. Inside a unit run,
-the unit's ``rst_ni`` stands for the synchronized reset, so the same exception applies.
+There is one timing exception. In the block, ``rst_ni`` is a false path, because it is
+asserted asynchronously and released through the two-flop reset synchronizer. Inside a
+unit run, the unit's ``rst_ni`` stands for the synchronized reset, which is launched by a
+flip-flop on ``clk_i``. It therefore keeps the port delays, and its recovery and removal
+are checked once the reset tree is buffered.
 
 Before placement the synchronized reset is one unbuffered net that reaches every
 flip-flop. The timing script therefore turns off recovery and removal checks and times

@@ -10,3 +10,7 @@ foreach module [env_var_or_empty SYNTH_BLACKBOXES] {
     setparam -unset $name t:$module
   }
 }
+
+# The fabric's link taps keep their names, so that a test of the gate netlist forces a
+# link where the RTL tests do.
+setattr -set keep 1 w:*.tap_flit w:*.tap_rsp

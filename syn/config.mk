@@ -12,6 +12,7 @@ NUM_PORTS  ?= 64
 STAGE      ?=
 BLACKBOXES ?=
 NETLISTS   ?=
+LAYOUT     ?=
 
 RTL_FILES  := $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(\#\|$$\)' $(REPO_DIR)/rtl/uk_min.f))
 BOX_STAGE  := $(if $(and $(STAGE),$(filter uk_box,$(UNIT))),$(STAGE))
@@ -32,7 +33,7 @@ export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackboxes.tcl
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_HIERARCHICAL = $(if $(BOX_STAGE),0,1)
 export SYNTH_ARGS         = -noabc
-export OPENROAD_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = $(if $(LAYOUT),0,1)
 
 # RETRANSMISSION BUFFER MACROS
 SRAM_MACROS = RM_IHPSG13_2P_64x32_c2 RM_IHPSG13_2P_64x22_c2
@@ -44,11 +45,28 @@ export ADDITIONAL_TYP_LIBS  = $(ADDITIONAL_LIBS)
 export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 
+# FABRIC WITH A HARDENED BOX
+# A layout run of the fabric hardens one box, with stage_i left as a live input, through
+# the flow's block mechanism and places it for every box. The flow runs that box from
+# block.mk, which is this file under a second name, with DESIGN_NAME set to uk_box. The
+# box run adds the typical corner, because synthesis of the fabric reads the block's
+# typical view.
+FABRIC_BOX := $(and $(LAYOUT),$(filter uk_fabric,$(UNIT)))
+export BLOCKS = $(if $(and $(FABRIC_BOX),$(filter uk_fabric,$(DESIGN_NAME))),uk_box)
+export HARDENED_BOX_ROLE = $(if $(FABRIC_BOX),$(if $(filter uk_box,$(DESIGN_NAME)),block,top))
+
 # CORNERS
-export CORNERS           = slow fast
+export CORNERS           = slow fast $(if $(filter block,$(HARDENED_BOX_ROLE)),typ)
 export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export TNS_END_PERCENT  = 100
+
+# LAYOUT
+# make pnr sets LAYOUT and runs the whole flow. OpenROAD then reads the netlist flat,
+# because its resizer and clock tree synthesis are not used on a kept hierarchy here.
+# The power grid adds a Metal5 grid over each SRAM macro to the platform grid.
+export LAYOUT
+export PDN_TCL = $(SYN_DIR)/pdn.tcl

@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # Usage: syn/synth.sh [VARIABLE=value ...], for example UNIT=uk_box STAGE=3.
+# With LAYOUT=1 the whole flow runs, in build/pnr, and the routed design is timed.
+# With GATES=1 the run stops at the Yosys netlist, in build/gates, for gate-level tests.
 set -euo pipefail
 
 repo_dir=$(cd "$(dirname "$0")/.." && pwd)
@@ -10,16 +12,28 @@ unit=uk_min
 stage=
 variant=
 blackboxes=
+layout=
+gates=
+num_ports=64
 for setting in "$@"; do
   case $setting in
     UNIT=*) unit=${setting#UNIT=} ;;
     STAGE=*) stage=${setting#STAGE=} ;;
     NETLISTS=*) variant=_netlists ;;
     BLACKBOXES=*) blackboxes=${setting#BLACKBOXES=} ;;
+    LAYOUT=*) layout=${setting#LAYOUT=} ;;
+    GATES=*) gates=${setting#GATES=} ;;
+    NUM_PORTS=*) num_ports=${setting#NUM_PORTS=} ;;
   esac
 done
 
-work_dir=$repo_dir/build/syn/$unit${stage:+_stage$stage}$variant
+if [[ -n $layout ]]; then
+  work_dir=$repo_dir/build/pnr/$unit${stage:+_stage$stage}_n$num_ports
+elif [[ -n $gates ]]; then
+  work_dir=$repo_dir/build/gates/${unit}_n$num_ports
+else
+  work_dir=$repo_dir/build/syn/$unit${stage:+_stage$stage}$variant
+fi
 mkdir -p "$work_dir"
 cd "$work_dir"
 
@@ -38,9 +52,17 @@ timed=(command time --append -o "$work_dir/run_time.txt" -f '%e %M')
 rm -f "$work_dir/run_time.txt"
 
 # OpenROAD cannot load a black box, so such a run stops at the Yosys netlist.
-if [[ -n $blackboxes ]]; then
+if [[ -n $blackboxes || -n $gates ]]; then
   results_dir=$("${flow[@]}" -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')
   "${timed[@]}" "${flow[@]}" "$results_dir/1_2_yosys.v"
+  exit 0
+fi
+
+if [[ -n $layout ]]; then
+  for step in synth floorplan place cts route finish; do
+    "${timed[@]}" "${flow[@]}" $step
+  done
+  "${timed[@]}" "${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=6_timing
   exit 0
 fi
 

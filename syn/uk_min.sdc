@@ -26,6 +26,10 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.01 [all_outputs]
 
 # EXCEPTIONS
-# rst_ni is asserted asynchronously and released through the two-flop reset
-# synchronizer, so no path from the port has a clock relation to check.
-set_false_path -from [get_ports rst_ni]
+# In the block, rst_ni is asserted asynchronously and released through the two-flop
+# reset synchronizer, so no path from the port has a clock relation to check. A unit
+# run gets the synchronized reset on its rst_ni, which keeps the port delays above, so
+# recovery and removal are checked from its port through the buffered reset tree.
+if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "uk_min" } {
+  set_false_path -from [get_ports rst_ni]
+}
