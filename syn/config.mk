@@ -61,6 +61,10 @@ export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
+# The platform margin leaves about 1 um between the supply ring and the die edge, where
+# the side pins on Metal3 touch the ring's via stacks. The margin is widened to keep
+# the pins clear of them.
+export CORE_MARGIN      = 25
 export PLACE_DENSITY    = 0.60
 export TNS_END_PERCENT  = 100
 
