@@ -91,12 +91,16 @@ synth:
 
 # Layout of every unit through the whole OpenROAD flow, one run after another. Units
 # over 40,000 cells at 64 ports run at 16, and the fabric at 16 takes one hardened box
-# as a block. The block's netlist at 8 ports is then simulated in Icarus.
+# as a block. The fabric is synthesized with the box as a black box first, because the
+# box instances of a direct run keep parameters that the block's Liberty view lacks.
+# The block's netlist at 8 ports is then simulated in Icarus.
+FABRIC_NETLIST := $(CURDIR)/build/syn/uk_fabric/results/ihp-sg13g2/uk_fabric_n16/base/1_2_yosys.v
 PNR_RUNS := UNIT=uk_box UNIT=uk_ni_rx UNIT=uk_part_ctl UNIT=uk_ni_tx UNIT=uk_csr \
-	UNIT=uk_fault_mgr,NUM_PORTS=16 UNIT=uk_fabric,NUM_PORTS=16
+	UNIT=uk_fault_mgr,NUM_PORTS=16 UNIT=uk_fabric,NUM_PORTS=16,NETLISTS=$(FABRIC_NETLIST)
 
 pnr:
 	status=0; \
+	bash syn/synth.sh UNIT=uk_fabric NUM_PORTS=16 BLACKBOXES=uk_box || status=1; \
 	for run in $(PNR_RUNS); do bash syn/synth.sh LAYOUT=1 $${run//,/ } || status=1; done; \
 	bash syn/summary.sh layout || status=1; \
 	bash syn/synth.sh GATES=1 UNIT=uk_min NUM_PORTS=8 && $(PYTHON) syn/gate_sim.py || status=1; \

@@ -334,6 +334,213 @@ Every unit run gives each side 2.5 ns outside the unit, so a failure can hide at
 boundary only where both sides are deep. The fabric and its boxes are the one place
 where this was checked on a joined netlist.
 
+Layout
+======
+
+``make pnr`` takes each unit through the whole OpenROAD flow (floorplan, placement, clock
+tree, global and detailed routing, finishing) from the same ``syn/config.mk`` and
+``syn/uk_min.sdc`` as ``make synth``. ``syn/synth.sh LAYOUT=1 UNIT=uk_box`` runs one unit
+in ``build/pnr/<unit>_n<ports>``, and ``syn/summary.sh layout`` prints the table below
+from the reports of every run. The summary fails unless every run signs off, and a run
+with a missing report counts as failed.
+
+Synthesis is the same as in ``make synth``. With ``LAYOUT`` set, the configuration changes
+only the following:
+
+* OpenROAD reads the netlist flat (``OPENROAD_HIERARCHICAL = 0``).
+* The core margin is 25 um instead of the platform's 17.5 um. With the platform margin
+  the supply ring ended about 1 um from the die edge, and the side pins on Metal3 touched
+  the via stacks that join the Metal1 rails to the ring. The first box run stopped in
+  detailed routing with 9 such violations, all between a side pin and ``VDD``.
+* ``syn/pdn.tcl`` adds a grid over each SRAM macro to the platform grid. Metal5 stripes
+  join the macro's Metal4 straps (``VDD!``, ``VDDARRAY!`` and ``VSS!``) and reach up to
+  the TopMetal1 stripes.
+* The core utilization is 40% and the placement density 0.60 (shared settings). Hold is
+  repaired with the 0.2 ns margin of ``HOLD_SLACK_MARGIN``.
+
+A unit over 40,000 cells at 64 ports runs at 16 ports (``NUM_PORTS=16``). Of the units
+this is only ``uk_fault_mgr`` (169,372 cells at 64 ports). The fabric also runs at 16
+ports, with ``uk_box`` hardened once through the flow's ``BLOCKS`` mechanism and placed
+for each of its 40 boxes. The flow builds the block from ``syn/block.mk``, which is a
+link to ``syn/config.mk``, with ``DESIGN_NAME`` set to ``uk_box``. The box block keeps
+``stage_i`` as a live input, has Metal1 rails and TopMetal1 stripes as its supply pins,
+and adds the typical corner, because synthesis of the fabric reads the block's typical
+timing view. Above it, the fabric's TopMetal2 stripes drop onto those pins.
+
+Sign-off
+--------
+
+The timing script (``syn/timing.tcl``) reads the routed design (``6_final.odb``) with
+the parasitics that the flow extracted (``6_final.spef``) and propagated clocks. A run
+signs off with all of the following:
+
+* every signal net with two or more pins has a wire,
+* the detailed router's final violation count is 0,
+* setup and hold slack are not negative at the slow and the fast corner, at 12.5 ns,
+* recovery and removal slack at every asynchronous reset pin are not negative at either
+  corner.
+
+The port delays of the constraint file apply to every port, ``rst_ni`` included, so a
+unit's reset is timed from its port through the buffered reset tree. The reset tree is
+traced back from the reset pins through the buffers and inverters that the flow
+inserted. The table gives the number of such cells and the largest fanout of a net in
+the tree.
+
+Results by unit
+---------------
+
+.. list-table:: Results of ``make pnr`` by unit
+   :header-rows: 1
+
+   * - unit
+     - ports
+     - cells
+     - area (um2)
+     - utilization
+     - setup, slow
+     - hold, slow
+     - setup, fast
+     - hold, fast
+     - recovery / removal, slow
+     - recovery / removal, fast
+     - reset tree cells / fanout
+     - routing violations
+     - run (min)
+     - result
+   * - ``uk_box``, ``stage_i`` live
+     - 64
+     - 5,287
+     - 90,539
+     - 44.6%
+     - 2.53
+     - 0.44
+     - 6.60
+     - 0.19
+     - 6.61 / 0.73
+     - 8.68 / 0.40
+     - 48 / 8
+     - 0
+     - 75
+     - met
+   * - ``uk_ni_rx``
+     - 64
+     - 5,323
+     - 121,460
+     - 43.7%
+     - 4.21
+     - 0.47
+     - 6.95
+     - 0.19
+     - 6.22 / 0.98
+     - 8.53 / 0.47
+     - 151 / 8
+     - 0
+     - 64
+     - met
+   * - ``uk_box`` block of the fabric run
+     - 16
+     - 5,220
+     - 89,377
+     - 44.6%
+     - 2.13
+     - 0.39
+     - 6.65
+     - 0.17
+     - 7.78 / 0.46
+     - 9.15 / 0.26
+     - 46 / 8
+     - 0
+     - 65
+     - met
+
+Slacks are in ns. Cells exclude filler and decap cells, and area is the sum of cell
+and macro areas. Utilization is that area over the core area. Run time is the sum of the
+flow's steps and the timing script on a shared machine, with one thread per run and up
+to three runs side by side.
+
+The rows come from ``syn/synth.sh LAYOUT=1`` on the RTL of revision ``c683124``, with
+the configuration and constraints of the commit that adds this section, and were read
+with ``syn/summary.sh layout``. The routing violation count is the detailed router's
+final count, and its violation report is empty in every run. The flow's own final report
+gives the same worst setup slack.
+
+* ``uk_box``: the worst setup path runs from ``in_dead_i[1]`` to the credit counter of
+  an output VC (``g_out[0].u_out/g_vc[1].count_q[0]``). The synthesis run of the same box
+  with ``stage_i`` live kept 3.77 ns before placement. The worst hold slack is at the
+  outputs that a flip-flop drives straight (``in_stale_o[1]``), against the 0.2 ns hold
+  time at the receiver.
+* ``uk_ni_rx``: the worst setup path runs from the data FIFO's read pointer to the
+  acknowledgment queue (``u_data_fifo/read_ptr_q[0]`` to ``u_ack_queue/storage_q``).
+* The box block of the fabric run is the same box at 16 ports, with its supply pins on
+  TopMetal1 and no ring. Its worst setup path also starts at ``in_dead_i[1]`` and ends in
+  an input FIFO's count (``g_in[0].u_in/g_vc[0].u_fifo/count_o[1]``). Its typical corner,
+  which the fabric reads in synthesis, keeps 5.18 ns of setup and 0.30 ns of hold.
+* In every run the reset tree is buffered to a fanout of at most 8, and recovery keeps
+  more than 6 ns at the slow corner with the 2.5 ns input budget on ``rst_ni``.
+
+The other runs had not finished when this table was written. They are listed with the
+step they had reached.
+
+* ``uk_ni_tx`` at 64 ports with its two SRAM macros: in global routing. After placement
+  its power grid was checked with ``check_power_grid``, and every shape of ``VDD`` and
+  ``VSS`` is connected, the macros' straps included.
+* ``uk_part_ctl`` at 64 ports: in global routing.
+* ``uk_csr`` at 64 ports and ``uk_fault_mgr`` at 16 ports: not started. They run after
+  ``uk_part_ctl`` and ``uk_ni_tx``.
+* The fabric at 16 ports: its box block is routed and signs off (row above). The fabric
+  above it has 13,048 cells of its own and the 40 boxes (10.0 mm2) on a 5.09 mm square
+  die, and was in placement.
+
+The fabric was first synthesized directly with the box block, and Yosys stopped at its
+hierarchy check, because the box instances from the slang front end carry parameters
+that the block's Liberty view does not have. ``make pnr`` therefore synthesizes the
+fabric with the box as a black box first, as ``make synth`` does, where
+``syn/blackboxes.tcl`` drops those parameters, and passes that netlist to the layout
+run (``NETLISTS``).
+
+Two earlier attempts were stopped. The first box run with the platform core margin
+stopped in detailed routing with the 9 pin violations described above, and the first
+receiver run was stopped in routing for the same reason. Both units were then run again
+with the wider margin, and those are the rows above.
+
+
+Gate-level checks
+-----------------
+
+``make pnr`` also synthesizes the whole block at 8 ports in one run
+(``syn/synth.sh GATES=1 UNIT=uk_min NUM_PORTS=8``, 20 minutes, 204,729 cells and 4.22
+mm2 before placement) and simulates that netlist in Icarus (``syn/gate_sim.py``). The
+cell models are the PDK's standard-cell models, read with ``-gno-specify``, and its SRAM
+models in their functional form, because their timing form takes its inputs through
+the specify block. The fabric's link taps keep their names through synthesis
+(``syn/blackboxes.tcl``), one net per bit, so the test forces a link where the RTL tests
+do. The two tests are in ``syn/test_gates.py``.
+
+.. list-table:: Gate-level tests at 8 ports
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - result
+   * - ``test_gates_reset_from_x``
+     - The netlist starts from X with idle inputs. Before reset, 190 of the 199 control
+       signals are unknown. After 5 reset cycles, every one is known in each of the 64
+       cycles after release: ``tready``, status valid, ``tvalid`` and ``tlast`` of every
+       port, ``pready``, ``pslverr``, ``irq_o`` and every bit of the responses (credit
+       returns) of the 32 fabric links. The test fails on any X or Z.
+     - passed
+   * - ``test_gates_recovery_link_fault``
+     - The recovery run of the top-level tests at 8 ports: 60% uniform load, then a bit
+       stuck on stage-2 link 5. The fault manager labelled the link after 64 cycles and
+       the 5 affected flows resumed within 226 cycles (limit 1,500). Every delivery is
+       checked against the reference model by the testbench's scoreboard.
+     - passed
+
+Both tests passed on the netlist of revision ``c683124`` (``syn/gate_sim.py``, 256 s of
+simulation). The assertion checkers are not part of the netlist, so credit conservation
+is not checked in this run.
+
+
 Not done
 ========
 

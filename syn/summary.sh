@@ -22,41 +22,47 @@ if [[ ${1:-} == layout ]]; then
   printf '%-20s %7s %9s %5s %7s %7s %7s %7s %7s %7s %7s %7s %5s %5s %6s %6s %7s %s\n' \
     design cells area_um2 util slow_su slow_ho fast_su fast_ho slow_rec slow_rem \
     fast_rec fast_rem drc open rst_bf rst_fo minutes result
+  # A fabric run also holds the run of its box block.
   for work_dir in "$repo_dir"/build/pnr/*/; do
     work_dir=${work_dir%/}
-    name=${work_dir##*/}
-    summary=$work_dir/reports/ihp-sg13g2/$name/base/layout_summary.txt
-    route_log=$work_dir/logs/ihp-sg13g2/$name/base/5_2_route.json
-    if [[ ! -f $summary || ! -f $route_log ]]; then
-      printf '%-20s no layout summary or routing log\n' "$name"
-      status=1
-      continue
-    fi
-    value() { awk -v key="$1" '$1 == key { print $2 }' "$summary"; }
-    drc=$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' "$route_log")
-    read -r minutes _ < <(run_time "$work_dir")
+    designs=${work_dir##*/}
+    for block_dir in "$work_dir"/reports/ihp-sg13g2/"${work_dir##*/}"_*/; do
+      [[ -d $block_dir ]] && designs+=" $(basename "$block_dir")"
+    done
+    for name in $designs; do
+      summary=$work_dir/reports/ihp-sg13g2/$name/base/layout_summary.txt
+      route_log=$work_dir/logs/ihp-sg13g2/$name/base/5_2_route.json
+      if [[ ! -f $summary || ! -f $route_log ]]; then
+        printf '%-20s no layout summary or routing log\n' "$name"
+        status=1
+        continue
+      fi
+      value() { awk -v key="$1" '$1 == key { print $2 }' "$summary"; }
+      drc=$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' "$route_log")
+      read -r minutes _ < <(run_time "$work_dir")
 
-    result=met
-    for key in slow_setup_wns_ns slow_hold_wns_ns fast_setup_wns_ns fast_hold_wns_ns \
-      slow_recovery_wns_ns slow_removal_wns_ns fast_recovery_wns_ns fast_removal_wns_ns; do
-      slack=$(value $key)
-      if [[ -z $slack ]] || awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+      result=met
+      for key in slow_setup_wns_ns slow_hold_wns_ns fast_setup_wns_ns fast_hold_wns_ns \
+        slow_recovery_wns_ns slow_removal_wns_ns fast_recovery_wns_ns fast_removal_wns_ns; do
+        slack=$(value $key)
+        if [[ -z $slack ]] || awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+          result=missed
+        fi
+      done
+      if [[ -z $drc || $drc != 0 || $(value unrouted_nets) != 0 ]]; then
         result=missed
       fi
-    done
-    if [[ -z $drc || $drc != 0 || $(value unrouted_nets) != 0 ]]; then
-      result=missed
-    fi
-    [[ $result == met ]] || status=1
+      [[ $result == met ]] || status=1
 
-    printf '%-20s %7s %9s %5s %7s %7s %7s %7s %7s %7s %7s %7s %5s %5s %6s %6s %7.1f %s\n' \
-      "$name" "$(value cells)" "$(value area_um2)" "$(value utilization_pct)" \
-      "$(value slow_setup_wns_ns)" "$(value slow_hold_wns_ns)" \
-      "$(value fast_setup_wns_ns)" "$(value fast_hold_wns_ns)" \
-      "$(value slow_recovery_wns_ns)" "$(value slow_removal_wns_ns)" \
-      "$(value fast_recovery_wns_ns)" "$(value fast_removal_wns_ns)" \
-      "${drc:-none}" "$(value unrouted_nets)" "$(value reset_tree_cells)" \
-      "$(value reset_max_fanout)" "$minutes" "$result"
+      printf '%-20s %7s %9s %5s %7s %7s %7s %7s %7s %7s %7s %7s %5s %5s %6s %6s %7.1f %s\n' \
+        "$name" "$(value cells)" "$(value area_um2)" "$(value utilization_pct)" \
+        "$(value slow_setup_wns_ns)" "$(value slow_hold_wns_ns)" \
+        "$(value fast_setup_wns_ns)" "$(value fast_hold_wns_ns)" \
+        "$(value slow_recovery_wns_ns)" "$(value slow_removal_wns_ns)" \
+        "$(value fast_recovery_wns_ns)" "$(value fast_removal_wns_ns)" \
+        "${drc:-none}" "$(value unrouted_nets)" "$(value reset_tree_cells)" \
+        "$(value reset_max_fanout)" "$minutes" "$result"
+    done
   done
   exit $status
 fi

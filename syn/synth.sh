@@ -63,6 +63,13 @@ if [[ -n $layout ]]; then
     "${timed[@]}" "${flow[@]}" $step
   done
   "${timed[@]}" "${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=6_timing
+
+  # The box block of a fabric run is timed the same way, as the flow builds it.
+  if [[ $unit == uk_fabric ]]; then
+    "${timed[@]}" "${flow[@]}" DESIGN_CONFIG="$repo_dir/syn/block.mk" DESIGN_NAME=uk_box \
+      DESIGN_NICKNAME="${unit}_n${num_ports}_uk_box" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" \
+      RUN_LOG_NAME_STEM=6_timing
+  fi
   exit 0
 fi
 
