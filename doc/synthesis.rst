@@ -344,14 +344,15 @@ in ``build/pnr/<unit>_n<ports>``, and ``syn/summary.sh layout`` prints the table
 from the reports of every run. The summary fails unless every run signs off, and a run
 with a missing report counts as failed.
 
-Synthesis is the same as in ``make synth``. With ``LAYOUT`` set, the configuration changes
-only the following:
+Synthesis is the same as in ``make synth``. For the layout, the configuration adds the
+following:
 
 * OpenROAD reads the netlist flat (``OPENROAD_HIERARCHICAL = 0``).
 * The core margin is 25 um instead of the platform's 17.5 um. With the platform margin
   the supply ring ended about 1 um from the die edge, and the side pins on Metal3 touched
-  the via stacks that join the Metal1 rails to the ring. The first box run stopped in
-  detailed routing with 9 such violations, all between a side pin and ``VDD``.
+  the via stacks that join the Metal1 rails to the ring. The first box run was stopped in
+  detailed routing after 20 iterations at 9 such violations, all between a side pin and
+  ``VDD``.
 * ``syn/pdn.tcl`` adds a grid over each SRAM macro to the platform grid. Metal5 stripes
   join the macro's Metal4 straps (``VDD!``, ``VDDARRAY!`` and ``VSS!``) and reach up to
   the TopMetal1 stripes.
@@ -499,8 +500,9 @@ fabric with the box as a black box first, as ``make synth`` does, where
 run (``NETLISTS``).
 
 Two earlier attempts were stopped. The first box run with the platform core margin
-stopped in detailed routing with the 9 pin violations described above, and the first
-receiver run was stopped in routing for the same reason. Both units were then run again
+was stopped in detailed routing at the 9 pin violations described above, and the first
+receiver run, which had the same margin, was stopped in routing once their cause was
+known. Both units were then run again
 with the wider margin, and those are the rows above.
 
 
