@@ -480,17 +480,19 @@ gives the same worst setup slack.
   more than 6 ns at the slow corner with the 2.5 ns input budget on ``rst_ni``.
 
 The other runs had not finished when this table was written. They are listed with the
-step they had reached.
+step they had reached, and none of them has a figure yet.
 
-* ``uk_ni_tx`` at 64 ports with its two SRAM macros: in global routing. After placement
-  its power grid was checked with ``check_power_grid``, and every shape of ``VDD`` and
-  ``VSS`` is connected, the macros' straps included.
-* ``uk_part_ctl`` at 64 ports: in global routing.
+* ``uk_ni_tx`` at 64 ports with its two SRAM macros: in detailed routing (pin access).
+  After placement its power grid was checked with ``check_power_grid``, and every shape
+  of ``VDD`` and ``VSS`` is connected, the macros' straps included.
+* ``uk_part_ctl`` at 64 ports: in detailed routing, first iteration.
 * ``uk_csr`` at 64 ports and ``uk_fault_mgr`` at 16 ports: not started. They run after
   ``uk_part_ctl`` and ``uk_ni_tx``.
 * The fabric at 16 ports: its box block is routed and signs off (row above). The fabric
   above it has 13,048 cells of its own and the 40 boxes (10.0 mm2) on a 5.09 mm square
-  die, and was in placement.
+  die, and was in global placement. Until it is routed, the links between boxes are timed
+  only by the port budgets of the box runs and by the ``make synth`` run of the fabric
+  with its box netlists filled in.
 
 The fabric was first synthesized directly with the box block, and Yosys stopped at its
 hierarchy check, because the box instances from the slang front end carry parameters
