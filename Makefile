@@ -19,7 +19,7 @@ endif
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 
-.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units coverage formal model mutants mutants-draw synth clean
+.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units coverage formal model mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -120,6 +120,23 @@ mutants:
 # an hour); the whole block as one netlist was estimated at over ten hours.
 synth:
 	bash syn/synth_units.sh && bash syn/summary.sh
+
+# Layout of every unit through the whole OpenROAD flow, one run after another. Units
+# over 40,000 cells at 64 ports run at 16, and the fabric at 16 takes one hardened box
+# as a block. The fabric is synthesized with the box as a black box first, because the
+# box instances of a direct run keep parameters that the block's Liberty view lacks.
+# The block's netlist at 8 ports is then simulated in Icarus.
+FABRIC_NETLIST := $(CURDIR)/build/syn/uk_fabric/results/ihp-sg13g2/uk_fabric_n16/base/1_2_yosys.v
+PNR_RUNS := UNIT=uk_box UNIT=uk_ni_rx UNIT=uk_part_ctl UNIT=uk_ni_tx UNIT=uk_csr \
+	UNIT=uk_fault_mgr,NUM_PORTS=16 UNIT=uk_fabric,NUM_PORTS=16,NETLISTS=$(FABRIC_NETLIST)
+
+pnr:
+	status=0; \
+	bash syn/synth.sh UNIT=uk_fabric NUM_PORTS=16 BLACKBOXES=uk_box || status=1; \
+	for run in $(PNR_RUNS); do bash syn/synth.sh LAYOUT=1 $${run//,/ } || status=1; done; \
+	bash syn/summary.sh layout || status=1; \
+	bash syn/synth.sh GATES=1 UNIT=uk_min NUM_PORTS=8 && $(PYTHON) syn/gate_sim.py || status=1; \
+	exit $$status
 
 clean:
 	rm -rf build
