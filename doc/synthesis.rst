@@ -498,8 +498,8 @@ gives the same worst setup slack.
 * In every run the reset tree is buffered to a fanout of at most 8, and recovery keeps
   more than 6 ns at the slow corner with the 2.5 ns input budget on ``rst_ni``.
 
-The other runs had not finished when this table was written. They are listed with the
-step they had reached, and none of them has a figure yet.
+The other runs had not finished when they were stopped. They are listed with the step
+they had reached, and none of them has a figure.
 
 * ``uk_ni_tx`` at 64 ports with its two SRAM macros: in detailed routing (pin access).
   After placement its power grid was checked with ``check_power_grid``, and every shape
@@ -570,6 +570,11 @@ Not done
 * The block was not synthesized or timed as one netlist, for the run time given above.
   Paths between the network interfaces, the fabric, the fault manager, partition control
   and the registers are covered only by the port budgets.
-* Recovery and removal checks on the reset pins are left to ``make pnr``.
-* ``make pnr`` at 16 ports was not run.
+* Recovery and removal are checked only in the three layout runs that finished.
+* ``uk_ni_tx``, ``uk_part_ctl``, ``uk_csr``, ``uk_fault_mgr`` at 16 ports and the fabric
+  at 16 ports have no layout figures. Their runs were stopped with the session, at the
+  steps listed above.
+* Every layout and gate-level figure is from revision ``c683124``, before the fault state
+  registers and the other review fixes. Neither ``make synth`` nor ``make pnr`` was run
+  again on the fixed RTL.
 * The whole-block run above is from an earlier revision and was not repeated.

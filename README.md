@@ -89,7 +89,8 @@ slang and Yosys). The repeated units have no parameters, so the simulation build
 
 ## Measured results
 
-Figures from `make test` at 64 ports in Verilator, against the requirements' targets.
+Figures from `make test` at 64 ports in Verilator, in the `.ci/run` of this landing on 2
+cores, against the requirements' targets.
 
 | figure | target | measured |
 |---|---|---|
@@ -98,13 +99,26 @@ Figures from `make test` at 64 ports in Verilator, against the requirements' tar
 | j to j+1 mod 64, 16-beat packets, data-packet flits per egress link per cycle (`test_perf`) | at least 0.90 | 0.947 worst link (payload only 0.842) |
 | worst packet over its zero-load latency in that run (`test_perf`) | at most 4 cycles | 3 cycles |
 | cycle-identical delivery in one partition (`test_isolation`) | identical | identical: 0 of 1,667 egress beats of partition 0-15 moved while the others were saturated, reconfigured, firewalled and faulted |
-| recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | 408 cycles for 5 flows (offered 0.59, accepted 0.289 before and 0.273 after) |
-| recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 563 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.257 after) |
+| recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | 340 cycles for 5 flows (offered 0.59, accepted 0.289 before and 0.279 after) |
+| recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 575 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.254 after) |
 
 The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
-head to first egress beat (`ni_rx_smoke.zero_load_latency`). Mutant results are in
-`doc/verification.rst` (`make mutants`). Synthesis figures per unit are in
-`doc/synthesis.rst` (`make synth`, unit by unit, before placement):
+head to first egress beat (`ni_rx_smoke.zero_load_latency`).
+
+Coverage and proofs (`doc/verification.rst`):
+
+| figure | target | measured |
+|---|---|---|
+| line coverage of `rtl/`, top-level tests and unit benches merged (`make coverage`) | at least 90% | 98.1% (706 of 720 statement blocks), 6 excluded with reasons in `dv/coverage/exclusions.tsv` |
+| branch coverage (`make coverage`) | at least 90% | 97.8% (843 of 862) |
+| cover points of the test plan (`make coverage`) | every one hit | 34 of 34 |
+| credit conservation, one `uk_box` at 8 ports, every stage (`make formal`) | proved | proved, unbounded (abc pdr) |
+| exactly-once and in-order delivery and the firewall, one `uk_box` (`make formal`) | proved | proved, unbounded (k-induction, k = 5, with helper invariants) |
+| the three invariants on the fabric at 8 ports (`make formal`) | proved | bounded: 7 cycles with free dead marks, 8 cycles for the watched pair's order with dead marks low |
+| mutants (`make mutants`, deliberate test bugs) | every one killed or waived with a reason | MUTANTS_RESULT |
+
+Synthesis figures per unit are in `doc/synthesis.rst` (`make synth`, unit by unit, before
+placement, on the revision before the fixes of this landing):
 
 | figure | target | measured |
 |---|---|---|
@@ -113,17 +127,31 @@ head to first egress beat (`ni_rx_smoke.zero_load_latency`). Mutant results are 
 | worst hold slack, slow / fast corner | at least 0 | -0.66 / -0.24 ns at the transmitters' SRAM pins, -0.09 ns at outputs, left to hold buffering after clock-tree synthesis |
 | cells, area, macros (sum of the unit runs) | | about 2.98 million cells, 56.2 mm², 128 SRAM macros |
 
+Layout (`make pnr`, `doc/synthesis.rst`, Layout), on the revision before the fixes of this
+landing. Every net routed with no router DRC violation, setup, hold, recovery and removal
+met at both corners with the reset tree buffered:
+
+| unit | ports | cells | area (um²) | utilization | setup slow / fast (ns) | hold slow / fast (ns) | run (min) |
+|---|---|---|---|---|---|---|---|
+| `uk_box` (`stage_i` live) | 64 | 5,287 | 90,539 | 44.6% | 2.53 / 6.60 | 0.44 / 0.19 | 75 |
+| `uk_ni_rx` | 64 | 5,323 | 121,460 | 43.7% | 4.21 / 6.95 | 0.47 / 0.19 | 64 |
+| `uk_box`, the block hardened for the fabric | 16 | 5,220 | 89,377 | 44.6% | 2.13 / 6.65 | 0.39 / 0.17 | 65 |
+
+The gate-level checks passed on the block's netlist at 8 ports (`make pnr`, last step):
+from X in Icarus every control output is known after reset, and a link fault under 60%
+load recovered within 226 cycles with every delivery checked against the model.
+
 Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
-| `.ci/run` from a clean clone, 8 cores | about 10 minutes | 16 min 14 s (33 min at the previous landing): build 275 s (lint, elaboration and the unit benches beside it), top-level tests and unit benches 5 min, mutants 6 min 21 s |
-| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 60 minutes | 47 min 4 s: build 1,364 s (lint, elaboration and the unit benches beside it), top-level tests 6 min, mutants 18 min |
-| top-level simulation speed (`test_perf`, `make test`) | | 1,170 ns of simulated time a second, 94 cycles (the flat build before it: 815 ns, 65 cycles; measured back to back) |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | CI2_RESULT |
+| `.ci/run` from a clean clone, 6 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | CI6_RESULT |
+| top-level simulation speed with coverage (`test_perf`, `make test`) | | 455 ns of simulated time a second, 36 cycles, in the 2-core run (1,170 ns without coverage on an idle machine at the previous landing) |
 
-The CI runs were measured from a clean clone on an otherwise idle machine with
-`time env -u HOME bash .ci/run` (8 cores) and `time taskset -c 0,1 env -u HOME bash
-.ci/run` (2 cores). Job counts follow the cores the run may use.
+The CI runs were measured from clean clones with `time taskset -c 0,1 env -u HOME bash
+.ci/run` and `time taskset -c 2-7 env -u HOME bash .ci/run`. The two ran at the same time
+on one 8-core machine, each on its own cores. Job counts follow the cores the run may use.
 
 ## Known issues
 
@@ -138,7 +166,12 @@ Not built yet:
   Delivery and order across the whole fabric rest on the unbounded box proofs, the box
   checker on all 224 boxes in simulation and the tests. The assume-guarantee split that
   would carry the box proofs to the fabric is not built (`doc/verification.rst`).
-- LAYOUT_STATUS
+- `make pnr` routed and signed off `uk_box`, `uk_ni_rx` and the box block of the fabric.
+  `uk_ni_tx` and `uk_part_ctl` were in detailed routing when the runs stopped, and
+  `uk_csr`, `uk_fault_mgr` at 16 ports and the fabric at 16 ports have no figures, so
+  the links between boxes are timed only by the box port budgets and the `make synth`
+  fabric run. Every layout and gate-level figure is from the revision before this
+  landing's fixes; the changed units were not laid out again.
 
 Missed targets:
 - CI_STATUS
@@ -181,8 +214,8 @@ Weaknesses found by the designers, the verifiers and review:
   injection link. The exchange flag is broader than needed: an acknowledgment with no
   clean path holds it until sent or dropped.
 - With several purged links, a commit's release and the new purge can take two step twos,
-  so a partition is bumped twice. A purged (ninth) link is found only after the threshold
-  like any label; box faults are inferred from two links only at stage 0 and at stage m.
+  so a partition is bumped twice. Box faults are inferred from two links only at stage 0
+  and at stage m.
 - The reset values of the configuration are written twice, in `uk_csr` and in the fault
   state registers of `uk_min`.
 - Labels that the fault manager makes from error counts are not refused while the
