@@ -627,7 +627,7 @@ of this landing.
      - killed
    * - M24
      - fabric
-     - ``rtl/uk_fabric_switch.sv:188``: ``connect_d = 1'b1;`` to ``connect_d = 1'b0;``
+     - ``rtl/uk_fabric_switch.sv:189``: ``connect_d = 1'b1;`` to ``connect_d = 1'b0;``
      - ``smoke:fabric:zero_load_latency``
      - killed
    * - M25
