@@ -268,6 +268,17 @@ not measured on one netlist.
 Changes since the previous figures
 ==================================
 
+After the review fixes, only ``uk_ni_tx`` was synthesized again
+(``syn/synth.sh UNIT=uk_ni_tx``, one thread). It maps to 23,430 cells and 462,503 um2
+with its two macros, up from 21,990 cells, because of the purged-link path flags. Setup
+keeps 2.36 ns at the slow corner (2.44 ns before) and 6.80 ns at the fast corner, and
+hold is unchanged at the SRAM pins. The worst path still starts at ``fault_tx_gen_i``. In
+the block that input now comes from the fault state register of its group of eight
+ports, so the 2.5 ns input budget covers one flop and a wire within the group rather
+than a net across the die. ``uk_fault_mgr``, ``uk_part_ctl``, ``uk_csr``, the fabric and
+the glue with the fault state registers were not synthesized again, and the table above
+is from the revision before the fixes.
+
 The table before this run was measured on an earlier revision, with the ``Stage``
 parameter on ``uk_box`` and hierarchical box runs. Its totals were 2.44 million cells
 and 49.8 mm2, and ``uk_csr`` missed setup at the slow corner by 1.16 ns.

@@ -145,7 +145,7 @@ Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
-| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | CI2_RESULT |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 71 min 54 s: top-level build done at 23 min 15 s (lint, elaboration, the proofs and the unit benches beside it; the proofs took 13 min 48 s of it), tests and unit benches done at 47 min 37 s, mutants 24 min 17 s |
 | `.ci/run` from a clean clone, 6 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | CI6_RESULT |
 | top-level simulation speed with coverage (`test_perf`, `make test`) | | 455 ns of simulated time a second, 36 cycles, in the 2-core run (1,170 ns without coverage on an idle machine at the previous landing) |
 
