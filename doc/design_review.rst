@@ -36,7 +36,7 @@ Plan review
      - high
      - After a switch behind a dead component the new sender stays in resync until the
        receiver reports both VC FIFOs empty, then loads its counters full.
-     - ``fabric_smoke.dead_stage0_with_full_receiver``, ``test_box.output_resync``, ``test_review.test_dr2_bypass_behind_full_receiver``
+     - ``fabric_smoke.dead_stage0_with_full_receiver``, ``test_box.output_resync``, ``test_review.test_dr2_bypass_behind_full_receiver``; ``make formal`` (``uk_box`` tasks ``credits`` and ``delivery``, resync after a dead mark as a free input)
    * - DR-3
      - A lost credit is never restored, so the watchdog fires on every idle gap and one
        upset makes a label. A VC bit flip returns a credit on the wrong VC.
@@ -44,7 +44,7 @@ Plan review
      - Watchdog expiry with an empty receiver reloads the counter and counts one event.
        Framing has its own parity and a framing error drops the flit without credit. A
        flit at a full FIFO is dropped and reported.
-     - ``test_box.credit_watchdog``, ``test_box.input_overflow``, ``box_smoke.test_link_errors``; no top-level test yet
+     - ``test_box.credit_watchdog``, ``test_box.input_overflow``, ``box_smoke.test_link_errors``; credit conservation of one box proved in ``make formal`` (``uk_box`` task ``credits``); no top-level test yet
    * - DR-4
      - A fault in partition B waits behind a reconfiguration of partition A that is
        stuck on a slow consumer.

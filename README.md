@@ -181,7 +181,9 @@ Missed targets:
   block as one netlist was estimated at over ten hours. Paths between units other than
   the fabric and its boxes are covered only by the 2.5 ns port budgets. The synthesis
   table in `doc/synthesis.rst` is from the revision before the fault state registers and
-  the other fixes of this landing; `make synth` was not rerun on them.
+  the other fixes of this landing. Only `uk_ni_tx` was synthesized again (2.36 ns of
+  setup slack at the slow corner, `syn/synth.sh UNIT=uk_ni_tx`); the fault manager, the
+  partition controller, the registers, the fabric and the glue were not.
 
 Weaknesses found by the designers, the verifiers and review:
 - The simulation build sees each hierarchical block as one function of all its inputs,
