@@ -115,7 +115,7 @@ Coverage and proofs (`doc/verification.rst`):
 | credit conservation, one `uk_box` at 8 ports, every stage (`make formal`) | proved | proved, unbounded (abc pdr) |
 | exactly-once and in-order delivery and the firewall, one `uk_box` (`make formal`) | proved | proved, unbounded (k-induction, k = 5, with helper invariants) |
 | the three invariants on the fabric at 8 ports (`make formal`) | proved | bounded: 7 cycles with free dead marks, 8 cycles for the watched pair's order with dead marks low |
-| mutants (`make mutants`, deliberate test bugs) | every one killed or waived with a reason | MUTANTS_RESULT |
+| mutants (`make mutants`, deliberate test bugs) | every one killed, at most two waived with a reason | 35 of 37 killed, M14 and M31 waived as equivalent (`doc/verification.rst`) |
 
 Synthesis figures per unit are in `doc/synthesis.rst` (`make synth`, unit by unit, before
 placement, on the revision before the fixes of this landing):
@@ -146,12 +146,16 @@ Simulation speed and CI time:
 | figure | target | measured |
 |---|---|---|
 | `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 71 min 54 s: top-level build done at 23 min 15 s (lint, elaboration, the proofs and the unit benches beside it; the proofs took 13 min 48 s of it), tests and unit benches done at 47 min 37 s, mutants 24 min 17 s |
-| `.ci/run` from a clean clone, 6 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | CI6_RESULT |
+| `.ci/run` from a clean clone, 6 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | 25 min 24 s (not measured on 8 cores at this landing) |
 | top-level simulation speed with coverage (`test_perf`, `make test`) | | 455 ns of simulated time a second, 36 cycles, in the 2-core run (1,170 ns without coverage on an idle machine at the previous landing) |
 
 The CI runs were measured from clean clones with `time taskset -c 0,1 env -u HOME bash
-.ci/run` and `time taskset -c 2-7 env -u HOME bash .ci/run`. The two ran at the same time
-on one 8-core machine, each on its own cores. Job counts follow the cores the run may use.
+.ci/run` and `time taskset -c 2-7 env -u HOME bash .ci/run` on one 8-core machine, each
+on its own cores. The six-core run started while the two-core run was in its mutant
+step, and other builds used the six cores during the two-core run. Job counts follow the
+cores the run may use. Each run failed two rows, later corrected, that had not followed
+the RTL: a coverage exclusion (two-core run) and the line number of mutant M24 (both
+runs). M24, run again alone on the corrected table, is killed.
 
 ## Known issues
 
@@ -174,7 +178,9 @@ Not built yet:
   landing's fixes; the changed units were not laid out again.
 
 Missed targets:
-- CI_STATUS
+- The two-core CI run took 71 min 54 s, only 3 minutes inside the 75-minute limit. The
+  coverage-instrumented build with the proofs and unit benches beside it takes 23 minutes
+  and the mutants 24.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - `make synth` runs unit by unit in about 50 minutes (3 threads, 5.5 GB peak); the whole
