@@ -153,9 +153,10 @@ The CI runs were measured from clean clones with `time taskset -c 0,1 env -u HOM
 .ci/run` and `time taskset -c 2-7 env -u HOME bash .ci/run` on one 8-core machine, each
 on its own cores. The six-core run started while the two-core run was in its mutant
 step, and other builds used the six cores during the two-core run. Job counts follow the
-cores the run may use. Each run failed two rows, later corrected, that had not followed
-the RTL: a coverage exclusion (two-core run) and the line number of mutant M24 (both
-runs). M24, run again alone on the corrected table, is killed.
+cores the run may use. The two-core run closed with 369 passed, 2 failed and the six-core
+run with 374 passed, 1 failed, on rows that had not followed the RTL: a coverage
+exclusion (two-core run only) and the line number of mutant M24. Both rows were
+corrected after the runs, and M24, run again alone, is killed.
 
 ## Known issues
 
