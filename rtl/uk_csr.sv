@@ -361,13 +361,6 @@ module uk_csr
   assign write_reg_leak      = write_ok && (access_reg_q == REG_LEAK_PERIOD);
 
   // CONFIGURATION SHADOW AND ACTIVE
-  localparam uk_cfg_t CfgReset = '{
-      watchdog_limit: TimerWidth'(512),
-      retrans_timeout: TimerWidth'(1024),
-      retry_limit: RetryWidth'(4),
-      fault_threshold: ThresholdWidth'(4),
-      leak_period: TimerWidth'(4096)
-  };
 
   uk_cfg_t cfg_shadow_q;
   logic    cfg_commit;

@@ -167,13 +167,6 @@ module uk_min
   // Each stage resets to what it carries: the register block's configuration reset values
   // and the fault manager's output reset values (no labels, enables, bypasses, purged or
   // dead links, and generation 0).
-  localparam uk_cfg_t CfgReset = '{
-      watchdog_limit: TimerWidth'(512),
-      retrans_timeout: TimerWidth'(1024),
-      retry_limit: RetryWidth'(4),
-      fault_threshold: ThresholdWidth'(4),
-      leak_period: TimerWidth'(4096)
-  };
   localparam uk_group_state_t GroupStateReset = '{
       labels: '0,
       stagem_enable: '0,

@@ -143,6 +143,15 @@ package uk_pkg;
     logic [TimerWidth-1:0]     leak_period;
   } uk_cfg_t;
 
+  // Configuration after reset, in the registers and in the fault state registers
+  localparam uk_cfg_t CfgReset = '{
+      watchdog_limit: TimerWidth'(512),
+      retrans_timeout: TimerWidth'(1024),
+      retry_limit: RetryWidth'(4),
+      fault_threshold: ThresholdWidth'(4),
+      leak_period: TimerWidth'(4096)
+  };
+
   // FUNCTIONS
   function automatic logic odd_parity32(input logic [DataWidth-1:0] data);
     return ~(^data);

@@ -225,8 +225,6 @@ Weaknesses found by the designers, the verifiers and review:
 - With several purged links, a commit's release and the new purge can take two step twos,
   so a partition is bumped twice. Box faults are inferred from two links only at stage 0
   and at stage m.
-- The reset values of the configuration are written twice, in `uk_csr` and in the fault
-  state registers of `uk_min`.
 - Labels that the fault manager makes from error counts are not refused while the
   watchdog limit is zero; only software commits are.
 - An event in a leak-tick cycle is neither counted nor leaked by the fault manager's
