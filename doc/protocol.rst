@@ -102,36 +102,15 @@ the failure below. A stall could stand in for a bypass in front of a send, a res
 expiry, but not in front of an acknowledgment, which cannot wait. Two multicast
 acknowledgments in consecutive cycles already need the slot bypasses.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: table, bypass left out, failure (run)
 
-   * - table
-     - bypass left out
-     - failure (run)
-   * - slot
-     - X or W
-     - two sends in a row take the same slot (``pipe_no_slot_x``, ``pipe_no_slot_w``)
-   * - slot
-     - X or W
-     - a timer expiry writes the slot back as busy after an acknowledgment freed it
-       (``pipe_timer_ack_no_slot_x``, ``pipe_timer_ack_no_slot_w``)
-   * - slot
-     - X or W
-     - the second of two multicast acknowledgments in consecutive cycles writes back the
-       first member's pending bit, so the multicast never completes
-       (``pipe_mc_ack_no_slot_x``, ``pipe_mc_ack_no_slot_w``)
-   * - slot
-     - X or W
-     - a bump misses the packet whose head has just left, so it is not resent on the new
-       generation (``pipe_bump_no_slot_x``, ``pipe_bump_no_slot_w``)
-   * - sequence
-     - X or W
-     - two sends to one destination take the same number (``pipe_no_uni_x``,
-       ``pipe_no_uni_w``)
-   * - mirror
-     - X or W
-     - a multicast right after the acknowledgment that completed the previous one reuses
-       its number (``pipe_no_mirror_x``, ``pipe_no_mirror_w``)
+   slot, X or W, "two sends in a row take the same slot (``pipe_no_slot_x``, ``pipe_no_slot_w``)"
+   slot, X or W, "a timer expiry writes the slot back as busy after an acknowledgment freed it (``pipe_timer_ack_no_slot_x``, ``pipe_timer_ack_no_slot_w``)"
+   slot, X or W, "the second of two multicast acknowledgments in consecutive cycles writes back the first member's pending bit, so the multicast never completes (``pipe_mc_ack_no_slot_x``, ``pipe_mc_ack_no_slot_w``)"
+   slot, X or W, "a bump misses the packet whose head has just left, so it is not resent on the new generation (``pipe_bump_no_slot_x``, ``pipe_bump_no_slot_w``)"
+   sequence, X or W, "two sends to one destination take the same number (``pipe_no_uni_x``, ``pipe_no_uni_w``)"
+   mirror, X or W, "a multicast right after the acknowledgment that completed the previous one reuses its number (``pipe_no_mirror_x``, ``pipe_no_mirror_w``)"
 
 An acknowledgment that retires slots while a send allocates one needs no bypass beyond
 these. The send then only misses a slot that is being freed and takes it a cycle later.
@@ -164,163 +143,61 @@ Each run below sets its own bounds. The runs marked with a failure turn one rule
 (a ``RULE_`` or ``BYPASS_`` constant, true in the models as committed) in a copy, and
 must end with that failure. The figures were measured by ``make model``.
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: run, bounds and changes, expected, states, seconds
 
-   * - run
-     - bounds and changes
-     - expected
-     - states
-     - seconds
-   * - ``proto_multicast``
-     - 1 unicast, 2 multicasts, 1 loss, 1 fault
-     - pass
-     - 1,174,232
-     - 74
-   * - ``proto_unicast``
-     - 1 destination, 3 unicasts, 1 loss, 1 early expiry, 2 faults
-     - pass
-     - 605,219
-     - 29
-   * - ``proto_window``
-     - 4 unicasts over 2 destinations, 1 fault, no loss
-     - pass
-     - 256,030
-     - 19
-   * - ``proto_seq3``
-     - 8 unicast values, 1 destination, 5 unicasts, 2 faults, no loss
-     - deadlock
-     - 47,493
-     - 1
-   * - ``proto_gen1``
-     - 2 generation values, 1 unicast, 1 multicast, 1 early expiry, 2 faults, no loss
-     - packet delivered twice
-     - 27,567
-     - 1
-   * - ``proto_no_gen_check``
-     - no generation check, 1 unicast, 1 multicast, 1 early expiry, 1 fault, no loss
-     - packet delivered twice
-     - 7,838
-     - 0
-   * - ``proto_no_resync_on_resend``
-     - flag on the first send only, 1 destination, 2 unicasts, 1 loss, 2 faults
-     - liveness
-     - 12,681
-     - 1
-   * - ``proto_no_resync_copy``
-     - given-up member keeps its mirror, 2 multicasts, 1 loss, 1 fault
-     - deadlock
-     - 2,837
-     - 0
-   * - ``proto_retry_younger``
-     - retry limit on any packet, 1 destination, 3 unicasts, 1 loss, 1 fault
-     - liveness
-     - 7,535
-     - 0
-   * - ``proto_mc_values2``
-     - 2 multicast values, 3 multicasts, nothing lost
-     - deadlock
-     - 199
-     - 0
-   * - ``pipe_multicast``
-     - 1 unicast per destination, 2 multicasts, 1 expiry, 1 bump
-     - pass
-     - 238,867
-     - 15
-   * - ``pipe_unicast``
-     - 2 unicasts per destination, no multicast, 1 expiry, 1 bump
-     - pass
-     - 123,977
-     - 7
-   * - ``pipe_no_slot_x``
-     - no slot bypass from X, unicast bounds
-     - slot allocated twice
-     - 51
-     - 0
-   * - ``pipe_no_slot_w``
-     - no slot bypass from W, unicast bounds
-     - slot allocated twice
-     - 218
-     - 0
-   * - ``pipe_timer_ack_no_slot_x``
-     - no slot bypass from X, 1 destination, 1 unicast, no bump
-     - row written back
-     - 18
-     - 0
-   * - ``pipe_timer_ack_no_slot_w``
-     - no slot bypass from W, 1 destination, 1 unicast, no bump
-     - row written back
-     - 28
-     - 0
-   * - ``pipe_bump_no_slot_x``
-     - no slot bypass from X, 1 destination, 1 unicast, no expiry
-     - stale copy not resent
-     - 20
-     - 0
-   * - ``pipe_bump_no_slot_w``
-     - no slot bypass from W, 1 destination, 1 unicast, no expiry
-     - stale copy not resent
-     - 36
-     - 0
-   * - ``pipe_mc_ack_no_slot_x``
-     - no slot bypass from X, multicasts only
-     - row written back
-     - 78
-     - 0
-   * - ``pipe_mc_ack_no_slot_w``
-     - no slot bypass from W, multicasts only
-     - row written back
-     - 222
-     - 0
-   * - ``pipe_no_uni_x``
-     - no sequence bypass from X, unicast bounds
-     - number reused
-     - 6
-     - 0
-   * - ``pipe_no_uni_w``
-     - no sequence bypass from W, unicast bounds
-     - number reused
-     - 22
-     - 0
-   * - ``pipe_no_mirror_x``
-     - no mirror bypass from X
-     - multicast number reused
-     - 460
-     - 0
-   * - ``pipe_no_mirror_w``
-     - no mirror bypass from W
-     - multicast number reused
-     - 2,731
-     - 0
+   ``proto_multicast``, "1 unicast, 2 multicasts, 1 loss, 1 fault", pass, "1,174,232", 74
+   ``proto_unicast``, "1 destination, 3 unicasts, 1 loss, 1 early expiry, 2 faults", pass, "605,219", 29
+   ``proto_window``, "4 unicasts over 2 destinations, 1 fault, no loss", pass, "256,030", 19
+   ``proto_seq3``, "8 unicast values, 1 destination, 5 unicasts, 2 faults, no loss", deadlock, "47,493", 1
+   ``proto_gen1``, "2 generation values, 1 unicast, 1 multicast, 1 early expiry, 2 faults, no loss", packet delivered twice, "27,567", 1
+   ``proto_no_gen_check``, "no generation check, 1 unicast, 1 multicast, 1 early expiry, 1 fault, no loss", packet delivered twice, "7,838", 0
+   ``proto_no_resync_on_resend``, "flag on the first send only, 1 destination, 2 unicasts, 1 loss, 2 faults", liveness, "12,681", 1
+   ``proto_no_resync_copy``, "given-up member keeps its mirror, 2 multicasts, 1 loss, 1 fault", deadlock, "2,837", 0
+   ``proto_retry_younger``, "retry limit on any packet, 1 destination, 3 unicasts, 1 loss, 1 fault", liveness, "7,535", 0
+   ``proto_mc_values2``, "2 multicast values, 3 multicasts, nothing lost", deadlock, 199, 0
+   ``pipe_multicast``, "1 unicast per destination, 2 multicasts, 1 expiry, 1 bump", pass, "238,867", 15
+   ``pipe_unicast``, "2 unicasts per destination, no multicast, 1 expiry, 1 bump", pass, "123,977", 7
+   ``pipe_no_slot_x``, "no slot bypass from X, unicast bounds", slot allocated twice, 51, 0
+   ``pipe_no_slot_w``, "no slot bypass from W, unicast bounds", slot allocated twice, 218, 0
+   ``pipe_timer_ack_no_slot_x``, "no slot bypass from X, 1 destination, 1 unicast, no bump", row written back, 18, 0
+   ``pipe_timer_ack_no_slot_w``, "no slot bypass from W, 1 destination, 1 unicast, no bump", row written back, 28, 0
+   ``pipe_bump_no_slot_x``, "no slot bypass from X, 1 destination, 1 unicast, no expiry", stale copy not resent, 20, 0
+   ``pipe_bump_no_slot_w``, "no slot bypass from W, 1 destination, 1 unicast, no expiry", stale copy not resent, 36, 0
+   ``pipe_mc_ack_no_slot_x``, "no slot bypass from X, multicasts only", row written back, 78, 0
+   ``pipe_mc_ack_no_slot_w``, "no slot bypass from W, multicasts only", row written back, 222, 0
+   ``pipe_no_uni_x``, "no sequence bypass from X, unicast bounds", number reused, 6, 0
+   ``pipe_no_uni_w``, "no sequence bypass from W, unicast bounds", number reused, 22, 0
+   ``pipe_no_mirror_x``, no mirror bypass from X, multicast number reused, 460, 0
+   ``pipe_no_mirror_w``, no mirror bypass from W, multicast number reused, "2,731", 0
 
-Seconds are wall-clock time of one run with two threads on a shared machine. A failing
-run stops at its first failure, so its state count varies from one ``make model`` to the
-next. Every run must end with its expected verdict within five minutes. The whole target
-took about ten minutes, most of it compiling the 25 verifiers two at a time.
+Seconds are the wall-clock time of one run with two threads on a shared machine. A failing
+run stops at its first failure, so its state count varies between runs. Every run must end
+with its expected verdict within five minutes, and the whole target took about ten.
 
 What the models leave out
 =========================
 
 The message model:
 
-* has one source. Other sources share only the destinations' receivers, whose state is
-  kept per source, and the multicast token, which these models do not cover;
-* sends each multicast copy separately, so the tree's synchronous replication and the
-  no-tree rule of a bypassed stage-0 box are not modelled;
-* treats CRC errors, poison and aborts as loss, so error answers are not modelled;
-* has no egress back-pressure, credits or link switching, only paths that are bounded
-  FIFOs of two entries in each direction;
-* bounds every run (packets, losses, early timer expiries, faults), and checks the
-  wrap of the unicast number only once, by starting the numbers at 14;
-* checks the multicast number rule at two members and three values, not at 64 members and
+* It has one source. Other sources share only the destinations' receivers, whose state is
+  kept per source, and the multicast token, which these models do not cover.
+* It sends each multicast copy separately, so the tree's synchronous replication and the
+  no-tree rule of a bypassed stage-0 box are not modelled.
+* It treats CRC errors, poison and aborts as loss, so error answers are not modelled.
+* It has no egress back-pressure, credits or link switching, only paths that are bounded
+  FIFOs of two entries in each direction.
+* It bounds every run (packets, losses, early timer expiries, faults), and checks the
+  wrap of the unicast number only once, by starting the numbers at 14.
+* It checks the multicast number rule at two members and three values, not at 64 members and
   128 values.
 
 The pipeline model:
 
-* takes one operation per cycle. An RTL that takes an acknowledgment and a send in the same
-  cycle needs a write merge that is not modelled;
-* has no ingress, link, buffer timing or status port. The buffer is a table of owners
-  written at W and read by a resend in X;
-* is run in two configurations, two unicasts per destination without multicast, and one
+* It takes one operation per cycle. An RTL that takes an acknowledgment and a send in the same
+  cycle needs a write merge that is not modelled.
+* It has no ingress, link, buffer timing or status port. The buffer is a table of owners
+  written at W and read by a resend in X.
+* It is run in two configurations, two unicasts per destination without multicast, and one
   unicast per destination with two multicasts, each with one timer expiry and one bump.
   Longer sequences of operations are not checked.
