@@ -13,8 +13,8 @@ follows the slot, sequence and mirror tables of one transmitter cycle by cycle.
 Rules shown by the models
 =========================
 
-The rules below are the ones the models pass with. Where the models needed a decision that
-the plan did not make, it is marked as a decision. The RTL must implement every rule.
+The models pass with the rules below, and the RTL must implement every one. A rule that the
+models needed and nothing else fixed is marked as a decision.
 
 Unicast numbers
 ---------------
