@@ -10,53 +10,24 @@ pairs the links whose labels differ in bit i, and stage m pairs them in bit 0, s
 and stage 0 both implement cube_0. The topology, routing and fault rules follow
 "Interconnection Networks" (Siegel, Hsu and Jeng), sections 3 and 4.
 
-There is one clock (``clk_i``, 80 MHz, 12.5 ns) and one asynchronous reset whose release
-is synchronized by ``uk_reset_sync``. The APB4 slave runs on the same clock, so the
-block has no clock crossing. N is set at build time (the define ``UK_NUM_PORTS``, read
-into ``uk_pkg::NumPorts``) and differs from 64 only for proofs (8) and layout (16).
-
-.. code-block:: text
-
-   tile 0 ─ uk_ni_tx ─┐                                         ┌─ uk_ni_rx ─ tile 0
-   tile 1 ─ uk_ni_tx ─┤  stage-m   stage 5 ... stage 1  stage-0 ├─ uk_ni_rx ─ tile 1
-     ...              ├─ mux/box ─ boxes ─ ... ─ boxes ─ box/demux┤    ...
-   tile 63 ─ uk_ni_tx ─┘                                         └─ uk_ni_rx ─ tile 63
-                         ▲ forced bits     ▲ dead links, enables, bypasses
-                     uk_part_ctl ─────── uk_fault_mgr ─────── uk_csr ─ APB4, irq
+There is one clock (``clk_i``, 80 MHz) and one asynchronous reset, released through
+``uk_reset_sync``. The APB4 slave runs on the same clock, so the block has no clock
+crossing. N is the package constant ``uk_pkg::NumPorts`` (define ``UK_NUM_PORTS``), and
+differs from 64 only for proofs (8) and layout (16).
 
 Units
 =====
 
-.. list-table::
-   :header-rows: 1
+.. csv-table::
+   :header: unit, count, job
 
-   * - unit
-     - count
-     - job
-   * - ``uk_ni_tx``
-     - 64
-     - ingress, partition check, path selection, CRC, retransmission buffer, sequence
-       numbers, timers, multicast tracking, acknowledgment injection
-   * - ``uk_ni_rx``
-     - 64
-     - link sink, destination, order and CRC checks, acknowledgments, egress
-   * - ``uk_box``
-     - 224
-     - 2x2 switch with two VCs, broadcast, two-cycle cut-through, parity and misroute
-       checks, firewall, purge, credit watchdog
-   * - ``uk_fabric``
-     - 1
-     - the stages, stage-m multiplexers, stage-0 demultiplexers, link switching, drain
-       and multicast presence detection
-   * - ``uk_fault_mgr``
-     - 1
-     - labels, criterion, stage enables and box bypasses, generations
-   * - ``uk_part_ctl``
-     - 1
-     - partition map, forced-straight bits, multicast token, reconfiguration
-   * - ``uk_csr``
-     - 1
-     - APB4 registers and interrupt
+   ``uk_ni_tx``, 64, "ingress, partition check, path selection, CRC, retransmission buffer, sequence numbers, timers, multicast tracking, acknowledgment injection"
+   ``uk_ni_rx``, 64, "link sink, destination, order and CRC checks, acknowledgments, egress"
+   ``uk_box``, 224, "2x2 switch with two VCs, broadcast, two-cycle cut-through, parity and misroute checks, firewall, purge, credit watchdog"
+   ``uk_fabric``, 1, "the stages, stage-m multiplexers, stage-0 demultiplexers, link switching, drain and multicast presence"
+   ``uk_fault_mgr``, 1, "labels, criterion, stage enables and box bypasses, generations"
+   ``uk_part_ctl``, 1, "partition map, forced-straight bits, multicast token, reconfiguration"
+   ``uk_csr``, 1, APB4 registers and interrupt
 
 Links
 =====
@@ -76,12 +47,12 @@ Routing
 =======
 
 A stage-i box sends a head to the output whose bit i equals destination bit i, or to both
-when broadcast bit i is set. The stage-m box exchanges when the header's path bit is set.
-The source picks the path. The primary path uses stage-i output link
+when broadcast bit i is set. The stage-m box exchanges when the header's path bit is set,
+and the source picks the path. The primary path uses stage-i output link
 ``d[m-1..i] s[i-1..0]`` and the secondary path ``d[m-1..i] s[i-1..1] ~s0``, which exists
 only when the stage-m box of S is enabled and in the path. When the stage-0 box of D is
 bypassed only a path whose stage-1 link already equals D is usable, so stage m takes over
-bit 0. A pair is unreachable when neither path is clean and usable in either direction,
+bit 0. A pair is unreachable when neither path is clean and usable in both directions,
 because delivery without acknowledgments cannot be exactly-once.
 
 Multicast takes the primary tree under a per-partition token, so only one multicast worm
@@ -91,74 +62,56 @@ FIFOs would otherwise deadlock when two trees fork and meet in two boxes.
 Partitions
 ==========
 
-A partition of 2^s ports is the set of ports that agree on m - s fixed address bits. Bit
-0 is never fixed, so both paths of a pair stay inside the partition. A box whose two links
+A partition of 2^s ports is the set of ports that agree on m - s fixed address bits. Bit 0
+is never fixed, so both paths of a pair stay inside the partition. A box whose two links
 lie in different partitions is forced straight, and its firewall drops any head that asks
 to cross. The two halves of a forced box share no FIFO, arbiter or counter, so a
 partition's timing does not depend on any other partition's traffic.
 
-``uk_part_ctl`` changes the partitions of one region under traffic. It holds the
-region's ingress at packet boundaries, waits until the region's ports and the fabric are
-empty, switches the masks and the forced bits of the boxes inside the region in one
-cycle, and keeps the hold while the fault manager republishes the region's enables and
-generations. The fabric's drain bit lags by four cycles, so the ports must be idle over
-the whole lag. A fault label in the waiting region aborts the command, so the fault
-manager never waits on a drain, and a programmable timeout ends a command that cannot
-drain. Ports outside the region are never held and no box with a link outside the region
-changes, which keeps the other partitions cycle-identical. The switch also waits until the
-region holds no multicast token, so a merged partition never starts with two holders.
-Its details are in the partition control note.
+``uk_part_ctl`` changes the partitions of one region under traffic. It holds the region's
+ingress at packet boundaries, waits until the region's ports and the fabric are empty,
+switches the masks and forced bits inside the region in one cycle, and keeps the hold
+until the fault manager has republished the region. Ports outside the region are never
+held and no box with a link outside it changes, which keeps the other partitions
+cycle-identical.
 
 Faults
 ======
 
 Parity errors, misroutes, credit-watchdog expiries and FIFO overflows are counted per
 link in leaky counters, so isolated upsets never make a label. The fault manager turns a
-link that reaches the threshold, or software's entries, into labels (up to eight). Both
-outputs of one box become one box label, a stage-m box found this way is bypassed, and a
-stage-0 box whose output link or both input links fail is bypassed with stage m taking
-over bit 0. A ninth label is not held. Its link is purged and an overflow is raised.
-Injection and ejection links are counted too, but they belong to the port and only
-report a status bit.
-
-Each change goes out in two steps. First the dead-link marks, so that senders purge and
-receivers close open worms, and the stage-m enables that the affected partition now
-needs. Once the fabric has switched those boxes in, the labels, bypasses and the
-partition's new generation follow in one cycle, and sources resend everything outstanding
-on their new paths. A bump waits while a head of the partition's previous generation is
-still held anywhere, so the 2-bit generation never wraps onto a live copy. The criterion
-is evaluated pairwise on every published change.
+link that reaches the threshold, or a software entry, into one of up to eight labels, and
+infers box faults, which bypass a stage-m or stage-0 box. A fault that finds the table
+full is purged. Each change goes out in two steps: first the dead-link marks and the
+stage-m enables the partition now needs, then, once the fabric has switched those boxes
+in, the labels, bypasses and the partition's new generation, on which sources resend
+everything outstanding on their new paths. A bump waits while a head of the previous
+generation is still held, so the 2-bit generation never wraps onto a live copy.
 
 End-to-end protocol
 ===================
 
 Every data packet stays in the source's retransmission buffer (a 64x32 two-port SRAM macro
 behind ``uk_ram_2p``, four slots of 16 words, with SECDED check bits beside it) until it is
-acknowledged. Unicast is go-back-N per pair with cumulative acknowledgments. Multicast has
-its own number space. The rules are in ``doc/interface.rst`` and their model checks in
-``doc/protocol.rst``.
+acknowledged. Unicast is go-back-N per pair with cumulative acknowledgments, and multicast
+has its own number space. The rules are in the interface specification and their model
+checks in Protocol models.
 
 Budgets
 =======
 
-.. list-table:: Zero-load latency, ingress valid to egress valid
-   :header-rows: 1
+.. csv-table:: Zero-load latency, ingress valid to egress valid
+   :header: segment, cycles
 
-   * - segment
-     - cycles
-   * - first ingress beat to head on the injection link
-     - 2
-   * - stage-m box, when enabled
-     - 2
-   * - stages m-1 to 0
-     - 12
-   * - head on the ejection link to first egress beat
-     - 3
-   * - total with stage m bypassed / enabled
-     - 17 / 19
+   first ingress beat to head on the injection link, 2
+   "stage-m box, when enabled", 2
+   stages m-1 to 0, 12
+   head on the ejection link to first egress beat, 4
+   total with stage m bypassed / enabled, 18 / 20
 
 The receiver holds back one payload word so that it can flag an error on the last beat,
-which costs the third cycle at the egress. The targets are 18 and 20 cycles.
+and its egress register adds a cycle. The targets are 18 and 20 cycles, so the block has
+no latency margin.
 
 A 16-beat packet is 18 flits. On a conflict-free permutation each egress link also carries
 about one acknowledgment per packet, so the ceiling is 18 data flits in 19 cycles (0.947).
