@@ -82,9 +82,9 @@ Parity errors, misroutes, credit-watchdog expiries and FIFO overflows are counte
 link in leaky counters, so isolated upsets never make a label. The fault manager turns a
 link that reaches the threshold, or a software entry, into one of up to eight labels, and
 infers box faults, which bypass a stage-m or stage-0 box. A fault that finds the table
-full is purged. Each change goes out in two steps: first the dead-link marks and the
-stage-m enables the partition now needs, then, once the fabric has switched those boxes
-in, the labels, bypasses and the partition's new generation, on which sources resend
+full is purged. Each change goes out in two steps. The dead-link marks and the stage-m
+enables that the partition now needs go first. Once the fabric has switched those boxes
+in, the labels, bypasses and the partition's new generation follow, and sources resend
 everything outstanding on their new paths. A bump waits while a head of the previous
 generation is still held, so the 2-bit generation never wraps onto a live copy.
 

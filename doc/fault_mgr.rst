@@ -225,7 +225,8 @@ Partition commands
 
 The partition controller holds the region until ``fault_part_published_o``, a one-cycle
 pulse once step two of the region update is visible at the ports. It comes after every
-switch, also when nothing changes and when the switch bound expires. With switch done
+switch, also when nothing changes and when the switch bound expires, and at most
+2 x 16,383 + 16 cycles after the switch. With switch done
 high, counting the edge that samples the switch as the first, step two appears after the
 12th edge and the pulse after the 13th, so a command whose masks change on the 7th edge
 after its write reports done on the 21st.
