@@ -10,7 +10,7 @@ side is fixed.
 Reference model
 ===============
 
-The model is the Python package ``uk_model`` in ``dv/model``. It has no timing. From the
+The model is the Python package ``uk_model`` in ``dv/model`` and has no timing. From the
 partition masks, labels, box faults and ``STAGEM_FORCE`` it derives the stage-m enables,
 stage-0 bypasses and forced boxes, the primary and secondary links of every pair, the
 pairs that are unreachable over the data or the acknowledgment path, and the criterion
@@ -21,9 +21,9 @@ unicast copies, or the status code. It also holds the header encoding, the CRCs
 exactly-once, in-order delivery per pair.
 
 Its pytest tests (``dv/model/test_*.py``) hold cases worked by hand from the reference at
-N = 8, the DR-9 case and the CRC check value, and compare the criterion with an
-exhaustive search over every pair of link and box labels at N = 8 and 16. Both share one reading of
-the path formulas, so this checks the formula and not that reading.
+N = 8, the DR-9 case and the CRC check value. They compare the criterion with an
+exhaustive search over every pair of link and box labels at N = 8 and 16, which shares the
+model's reading of the path formulas, so it checks the formula and not that reading.
 
 Testbench
 =========
@@ -37,11 +37,11 @@ one function of its inputs, so ``UNOPTFLAT`` is waived for this build.
 
 * One coroutine drives every ingress port and one watches every egress and status port.
   ``ApbMaster`` drives the APB4 port with a privileged ``PPROT``.
-* Each packet gets its outcome from the model when its first beat is offered. Each good
+* Each packet gets its outcome from the model when its first beat is offered. A good
   egress packet must be the next one expected for its pair, with the right payload,
   ``tid`` and multicast bit, and status reports must match in code, destination and
-  order. A packet with ``tuser[0]`` set is discarded and is an error unless the model
-  allows it (a packet aborted at its 17th beat).
+  order. A packet with ``tuser[0]`` set is an error unless the model allows it (a packet
+  aborted at its 17th beat).
 * ``tuser`` is zero on beats that are not last and ``tid`` holds within a packet. Egress
   ``tvalid`` is low in reset, and ``tx_tile_tready_o`` and ``apb_pready_o`` are low in
   reset and in the first cycle after it.
@@ -49,10 +49,9 @@ one function of its inputs, so ``UNOPTFLAT`` is waived for this build.
   packets are undelivered at its cycle limit, and no test may run past 240,000 cycles.
 * Random tests use fixed seeds. ``UK_TEST_SCALE`` scales the traffic, and CI runs at 1.0.
 
-Faults are injected by forcing ``tap_flit`` and ``tap_rsp`` of
-``u_fabric.g_tap[level].g_link[link]`` (level i holds the stage-i output links), which the
-control file makes public. The product has no fault-injection switch. A test that
-injects a worm clears the fabric checker's ``credit_check_enable``.
+Faults are injected by forcing the fabric's link taps (Fabric, Fault injection), and the
+product has no fault-injection switch. A test that injects a worm clears the fabric
+checker's ``credit_check_enable``.
 
 ``make test`` calls ``dv/run_tests.py``, which builds once and runs the test modules side
 by side on that build, beside the unit benches (``UK_BUILD_JOBS``, ``UK_TEST_JOBS``). A
@@ -65,59 +64,47 @@ Tests
 
 Each test checks delivery against the model as above, and the outcome named here.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
+.. csv-table::
+   :header: module, what it covers
+   :widths: 24, 76
 
-   * - module
-     - what it covers
-   * - ``test_traffic``
-     - Six random unicasts per port of 1 to 16 beats, with random ingress gaps and egress
-       ``tready`` about 70%. Packets to the own port and its cube_0 neighbour. Multicasts
-       with 1 to 6 free bits, and between unicasts to their members.
-   * - ``test_partitions``
-     - Partitions of 32, 16, 8, 4, 2 and 2 ports with refusals (code 1) and
-       ``STATUS_COUNT``. A region that cuts a partition (code 1). Split and merge under
-       traffic with every head on all 448 links checked, timeout (code 2), abort by a
-       label (code 3) and the DR-5 merge.
-   * - ``test_faults``
-     - Software labels that meet the criterion, and two that fail it (code 2). A
-       software stage-0 bypass. A worm dropped by a forced box and reported in
-       ``FIREWALL_EVENT``. The corner cases of the requirements: a stage-0 fault, a fault
-       that cuts a packet, a multicast branch and an acknowledgment path behind a fault,
-       failing labels under traffic. Upsets that make no label, and a slow consumer.
-   * - ``test_recovery``
-     - A stuck data bit on one link and on a whole stage-3 box under 60% uniform offered
-       load. Every affected flow (every packet outstanding at the fault and the next one)
-       must resume in order within 1,500 cycles. A reset in mid-recovery.
-   * - ``test_isolation``
-     - One partition's fixed traffic run twice, with the others idle and with them
-       saturated, reconfigured, firewalled and faulted. Its ingress and egress cycle
-       stamps must be identical.
-   * - ``test_review``
-     - CR-1 to CR-4, CR-6, DR-1, DR-2, DR-4 to DR-7, DR-9, DR-12 and DR-13 (see Design
-       review).
-   * - ``test_review_fixes``
-     - CR-7 to CR-12 (see Design review). A split after a worm's tail is lost, followed
-       flit by flit on all 448 links. A merge that needs stage-m boxes while an earlier
-       update waits. Nine stuck links, the ninth purged. Parity and lost credits on the
-       port links. Stage-1 labels set and cleared six times under traffic. A split
-       aborted by ``PART_CMD`` bit 30, with partition 0-15 cycle-identical. Stage-m
-       labels cleared before they are published.
-   * - ``test_protocol``
-     - The protocol cases PC-1 to PC-8 (``dv/tests/cases/protocol_cases.rst``).
-   * - ``test_registers``
-     - Reset values, field masks, ``PSLVERR`` on unmapped addresses, read-only registers
-       and unprivileged writes, strobes, shadow and active copies, ``irq_o``,
-       write-one-to-clear and interrupt collisions.
-   * - ``test_reset``
-     - Reset with 16-beat worms in flight, in mid-command and in mid-recovery. Ports not
-       ready in reset and in the first cycle after it, registers at reset values, and an
-       APB access and an AXI beat in that first cycle that both complete.
-   * - ``test_perf``
-     - Zero-load latency on eight pairs, stage m bypassed and enabled. The permutation j
-       to j+1 mod 64 with 16-beat packets. Its excess is taken over the zero-load
-       latency of every fourth pair, the smallest standing for the pairs not measured.
+   ``test_traffic``, "Six random unicasts per port of 1 to 16 beats, with random ingress
+   gaps and egress ``tready`` about 70%. Packets to the own port and its cube_0 neighbour.
+   Multicasts with 1 to 6 free bits, and between unicasts to their members."
+   ``test_partitions``, "Partitions of 32, 16, 8, 4, 2 and 2 ports with refusals (code 1)
+   and ``STATUS_COUNT``. A region that cuts a partition (code 1). Split and merge under
+   traffic with every head on all 448 links checked, timeout (code 2), abort by a label
+   (code 3) and the DR-5 merge."
+   ``test_faults``, "Software labels that meet the criterion, and two that fail it (code 2).
+   A software stage-0 bypass. A worm dropped by a forced box and reported in
+   ``FIREWALL_EVENT``. The corner cases of the requirements: a stage-0 fault, a fault that
+   cuts a packet, a multicast branch and an acknowledgment path behind a fault, failing
+   labels under traffic. Upsets that make no label, and a slow consumer."
+   ``test_recovery``, "A stuck data bit on one link and on a whole stage-3 box under 60%
+   uniform offered load. Every affected flow (every packet outstanding at the fault and the
+   next one) must resume in order within 1,500 cycles. A reset in mid-recovery."
+   ``test_isolation``, "One partition's fixed traffic run twice, with the others idle and
+   with them saturated, reconfigured, firewalled and faulted. Its ingress and egress cycle
+   stamps must be identical."
+   ``test_review``, "CR-1 to CR-4, CR-6, DR-1, DR-2, DR-4 to DR-7, DR-9, DR-12 and DR-13
+   (see Design review)."
+   ``test_review_fixes``, "CR-7 to CR-12 (see Design review). A split after a worm's tail is
+   lost, followed flit by flit on all 448 links. A merge that needs stage-m boxes while an
+   earlier update waits. Nine stuck links, the ninth purged. Parity and lost credits on the
+   port links. Stage-1 labels set and cleared six times under traffic. A split aborted by
+   ``PART_CMD`` bit 30, with partition 0-15 cycle-identical. Stage-m labels cleared before
+   they are published."
+   ``test_protocol``, "The counterexamples of the protocol models (see Protocol models),
+   written as the directed cases PC-1 to PC-8 in ``dv/tests/cases/protocol_cases.rst``."
+   ``test_registers``, "Reset values, field masks, ``PSLVERR`` on unmapped addresses,
+   read-only registers and unprivileged writes, strobes, shadow and active copies,
+   ``irq_o``, write-one-to-clear and interrupt collisions."
+   ``test_reset``, "Reset with 16-beat worms in flight, in mid-command and in mid-recovery.
+   Ports not ready in reset and in the first cycle after it, registers at reset values, and
+   an APB access and an AXI beat in that first cycle that both complete."
+   ``test_perf``, "Zero-load latency on eight pairs, stage m bypassed and enabled. The
+   permutation j to j+1 mod 64 with 16-beat packets. Its excess is taken over the zero-load
+   latency of every fourth pair, the smallest standing for the pairs not measured."
 
 Measurements
 ============
@@ -173,6 +160,9 @@ The cover points are ``cover property`` statements in bound modules
    ``uk_min_cov.c_mcast_2_members`` to ``c_mcast_64_members``, "a multicast enters with 2, 4, 8, 16, 32 or 64 members"
    "``uk_min_cov.c_unicast_primary``, ``c_unicast_secondary``", a unicast head leaves its tx on the primary or the secondary path
    "``uk_min_cov.c_egress_backpressure``, ``c_ingress_gap``", "egress ``tready`` low on a valid beat, ingress ``tvalid`` low inside a packet"
+
+Two cases are reached by construction and not counted: an access in the first cycle after
+reset, and partitions of every size from 2 to 32 at once.
 
 The split by unit counts the files named after each unit and a line is a statement
 block. It is from an earlier passing run than the block figure in the README.
@@ -236,13 +226,6 @@ The two survivors are waived as equivalent:
   with SymbiYosys on a copy of ``uk_fault_mgr_table`` at 8 and 64 ports shows it
   equivalent (eqy was not run).
 
-Protocol models
-===============
-
-The end-to-end protocol is model-checked in Murphi (``make model``, outside CI), as
-described in Protocol models. Its counterexamples are the directed cases PC-1 to PC-8,
-run as ``test_protocol``, and all of them pass.
-
 Formal proofs
 =============
 
@@ -259,14 +242,12 @@ Box harness
 constants, so one run covers every box of an 8-port fabric. Other inputs are free every
 cycle, within these rules:
 
-* Each input link has a credited sender. While the link is dead it may send anything.
-  After the dead mark falls it sends nothing until the box reports both FIFOs empty and
-  the link idle for two cycles, then starts with full credit. A flit with bad framing
-  parity is lost with its credit.
+* Each input link has a credited sender that sends anything while the link is dead and
+  follows the resync rule after it (Fabric, Dead links). A flit with bad framing parity is
+  lost with its credit.
 * Each output ends in a credited FIFO of the box's depth that pops at will. A dead
-  output's receiver ignores the link, flushes one entry a cycle and returns no credit.
-* ``out_resync_i`` is high from the cycle after an output's dead mark falls until two
-  quiet cycles have passed.
+  output's receiver flushes one entry a cycle and returns no credit, and ``out_resync_i``
+  follows the fabric's rule.
 * ``forced_i`` changes only while the box is drained.
 
 ``uk_box_watch`` (``dv/sva``) follows a watched flit, any accepted flit for which the
@@ -338,11 +319,8 @@ stage-0 boxes. Delivery and order across the fabric rest on the box proof, the b
 checker on all 224 boxes in every top-level test, and the tests. The composition is not
 proved.
 
-Checkers in simulation
-----------------------
-
-Each checker covers the antecedent of each of its implications. The counts are summed
-over every instance, from passing runs of the coverage build.
+In simulation each checker covers the antecedent of each of its implications. The counts
+below are summed over every instance, from passing runs of the coverage build.
 
 .. csv-table:: Checker covers in simulation (cycles hit)
    :header: cover, ``test_unicast_random_backpressure``, ``test_mixed_partitions``, box bench
@@ -360,7 +338,7 @@ Limits of the harnesses
 * The box harness never corrupts an output link, so the watchdog's credit reload is not
   taken.
 * Exempt outputs are coarser than the purge rules, and output flits equal to an aborted
-  tail (a real poisoned tail with zero data included) are left out of the accounting.
+  tail are left out of the accounting, a real poisoned tail with zero data among them.
 * The fabric harness holds the configuration after reset, so switch sequences and
   firewall changes are not covered, and its ports send good framing.
 * The fabric checker in simulation checks conservation only between two boxes and skips
@@ -370,13 +348,18 @@ Limits of the harnesses
 .. csv-table:: Deliberate test bugs in copies of the RTL against ``make formal`` tasks
    :header: test bug, task, result
 
-   route swap of a stage-m head in ``uk_box_in``, ``delivery``, "fails at step 2 (shadow route against the FIFO slot)"
-   firewall drop skipped at stage m in ``uk_box_in``, ``delivery``, "fails at step 2 (forced box's queued head goes straight)"
-   flit sent without its pop in ``uk_box``, ``delivery``, fails at step 4 (accounting)
-   poison bit dropped from forwarded flits in ``uk_box``, ``delivery``, fails at step 3 (watched-flit delivery)
-   no owner release on a dead input in ``uk_box``, ``delivery``, "undecided (induction step fails, no counterexample within 5 cycles)"
-   data FIFO that refuses its 4th entry, ``credits``, "fails at cycle 6 (earlier run)"
-   one credit too many on a watchdog reload in the sending cycle, ``credits``, "passes, because output links are never corrupted (earlier run)"
+   "route swap of a stage-m head in ``uk_box_in``", ``delivery``, "fails at step 2 (shadow
+   route against the FIFO slot)"
+   "firewall drop skipped at stage m in ``uk_box_in``", ``delivery``, "fails at step 2
+   (forced box's queued head goes straight)"
+   "flit sent without its pop in ``uk_box``", ``delivery``, "fails at step 4 (accounting)"
+   "poison bit dropped from forwarded flits in ``uk_box``", ``delivery``, "fails at step 3
+   (watched-flit delivery)"
+   "no owner release on a dead input in ``uk_box``", ``delivery``, "undecided (induction
+   step fails, no counterexample within 5 cycles)"
+   "data FIFO that refuses its 4th entry", ``credits``, "fails at cycle 6 (earlier run)"
+   "one credit too many on a watchdog reload in the sending cycle", ``credits``, "passes,
+   because output links are never corrupted (earlier run)"
 
 We did not find out whether the owner-release test bug can lose or misroute a flit, or
 only breaks a strengthening assertion.
