@@ -7,7 +7,9 @@ port and the fabric use: up to eight labels, purged links, dead-link marks, stag
 enables, stage-m box faults, stage-0 bypasses and one 2-bit generation per port. It counts
 errors on every link, makes labels once a link passes the threshold, and publishes each
 change in two steps so that no port is sent onto a path that the fabric has not switched
-in yet. The state reaches its users through one register stage (``uk_fault_pipe``).
+in yet. It evaluates the criterion pairwise over the published labels
+(``fault_csr_criterion_fail_o``). The state reaches its users through one register stage
+(``uk_fault_pipe``).
 
 Error counting
 ==============

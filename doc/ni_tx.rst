@@ -40,11 +40,12 @@ one beat per cycle, and back-to-back packets are paced by the link.
 start with no slot free or ``part_tx_hold_i`` high. A slot is reserved with the first beat,
 so a refused packet holds a slot until its report has gone out. Beats after the 16th are
 accepted and dropped. A destination's sequence number advances when the tail of a good
-first send leaves.
+first send leaves, never for a refused or aborted packet.
 
 Every data head leaves with the generation current when it is formed. A unicast whose path
 was chosen under an older generation gets a new path at the queue head, so a path chosen
-under old labels never carries the new generation.
+under old labels never carries the new generation. A multicast tree takes the current
+generation when it starts.
 
 Waiting for a stage-m box
 -------------------------
@@ -74,8 +75,8 @@ At the queue head the sender refuses a packet whose destination is outside the p
 (code 1) or whose data or acknowledgment path is cut by the labels (code 2), pops it
 without sending a flit and reports it once. A pair that only waits is not refused.
 
-Purged links arrive on ``fault_tx_purged_i[i][j]`` (i = 1 to m) in the same cycle as the
-labels, and every path choice treats them exactly like link labels. ``uk_ni_tx_purge``
+Purged links arrive on ``fault_tx_purged_i[i][j]`` (i = 1 to m, level 0 ignored) in the
+same cycle as the labels, and every path choice treats them exactly like link labels. ``uk_ni_tx_purge``
 folds them once per port into two flags for every other port p (primary or secondary path
 crosses a purged link), for each direction, and each of the seven path choices takes its
 flags with one 64:1 select beside the label match, with no register in between.
@@ -91,7 +92,8 @@ The link flop takes one flit per cycle, in this order:
 #. an acknowledgment, unless the previous flit was one and data is waiting,
 #. the data VC flit of the sender.
 
-Every flit needs a credit of its VC. ``fabric_tx_hold_i`` stops new worms only. While
+A data worm therefore pauses at most one cycle per acknowledgment, and an acknowledgment
+never waits for a whole worm. Every flit needs a credit of its VC. ``fabric_tx_hold_i`` stops new worms only. While
 ``fabric_tx_resync_i`` is high both counters read zero and nothing is sent, and they load
 to full in the cycle after it falls. The watchdog works as in the box, and every expiry
 on either VC gives one registered pulse on ``tx_fault_event_o.watchdog``. The other event
@@ -142,8 +144,9 @@ path, and the CRC is recomputed.
   tail, drops the packet and reports code 6.
 * A pair unreachable at resend time drops the packet with code 5.
 * With a nonzero retry limit, the packet's own timer expiring that many times drops it
-  with code 4. Resends while it is not the oldest to its destination, or at a generation
-  bump, do not count.
+  with code 4. Resends while it is not the oldest to its destination, after an older
+  packet is dropped, or at a generation bump do not count, so a packet that becomes the
+  oldest starts with the whole limit.
 
 After a drop, only the oldest packet left to that destination carries the resync flag, on
 all its later sends, because a younger one with the flag could overtake it. With none
@@ -162,8 +165,10 @@ per-destination mirrors one port per cycle, with numbers acknowledged during a p
 beside it. A mirror takes the number when that member acknowledges the multicast and is
 cleared when a unicast acknowledgment from that port frees a slot.
 
-The primary tree goes out with the path bit clear once ``part_tx_token_grant_i`` is high.
-``tx_part_token_release_o`` pulses when the tail (or an aborted tail) is on the link. When
+The token request rises once the multicast is at the queue head and free to start, and
+the primary tree goes out with the path bit clear once ``part_tx_token_grant_i`` is high.
+``tx_part_token_release_o`` pulses when the tail (or an aborted tail) is on the link, and
+the request drops in that cycle. When
 ``bcast[0]`` is clear, ``tdest[0]`` differs from source bit 0 and a member's stage-0 box is
 bypassed, no tree is sent and every member gets a copy.
 
@@ -190,7 +195,9 @@ copies, acknowledgments and reports go on. ``tx_part_idle_o`` is high only when 
 is free, the acknowledgment queue is empty, no beat is queued or partly taken, the sender
 is between worms, the multicast logic is idle, every credit of both VCs is home and no
 watchdog aborted tail is due. The last two terms keep a late flit from entering the fabric
-under new masks. No flit leaves in the cycle after an idle cycle.
+under new masks, so a link that has lost credits is idle again only once the watchdog has
+reloaded its counter and the aborted tail's credit is back. No flit leaves in the cycle
+after an idle cycle, and a packet that the hold keeps out does not count.
 
 Status reports
 ==============
