@@ -106,10 +106,11 @@ Limits
   stage-0 box waits to return.
 * ``fabric_fault_switch_done_o`` is combinational from the targets and must not feed a
   target in the same cycle.
-* A head committed to the exchange path after the cycle before the fabric saw the enable
-  fall, or one that is not flagged, is dropped as a misroute at stage m-1 once the box is
-  out. So is a committed exchange head sent after a faulty box is cut, unless the port
-  chooses its path again. Both count against the injection link.
+* A healthy box waits only for exchange heads committed up to the cycle before the fabric
+  saw its enable fall. A later one, or one that is not flagged, is dropped as a misroute
+  at stage m-1 once the box is out. So is a committed exchange head sent after a faulty
+  box is cut, unless the port chooses its path again. Both count against the injection
+  link.
 * A stage-m box that enters, or a stage-0 box that returns, holds switch done until its
   senders reach a worm boundary, so a worm stalled in one partition delays another
   partition's change published in the same update.
