@@ -54,7 +54,7 @@ Software abort
 ==============
 
 A ``PART_CMD`` write with bit 30 set while busy reaches the unit as a one-cycle pulse on
-``csr_part_abort_i``. In ``PART_CHECK`` or ``PART_DRAIN`` it ends the command with code 3,
+``csr_part_abort_i`` in the cycle after the write's access phase. In ``PART_CHECK`` or ``PART_DRAIN`` it ends the command with code 3,
 with nothing switched, and the hold falls on the same edge. This is the way out of a
 command with timeout 0 behind a stopped tile or a consumer that holds ``tready`` low. In
 ``PART_PUBLISH`` the old masks are gone, so the abort is ignored and the command ends with
@@ -133,7 +133,7 @@ ports with its checker. The testbench plays the ports, the fabric (with its own 
 per port and the fabric's drain lag), the register block and the fault manager (publication
 7 cycles after the switch unless a test sets another, and stray pulses). A cycle model
 predicts busy, hold, region-valid, switch, done, error, code, masks and forced bits in
-every cycle.
+every cycle, with the forced bits and the region rules computed pairwise over all ports.
 
 .. csv-table::
    :header: test, what it checks
