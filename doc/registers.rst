@@ -40,6 +40,10 @@ named beside it.
      - RO
      - [7:0] number of ports, [11:8] number of labels (8), [15:12] log2 of the number of
        ports
+   * - 0x008
+     - ``VERSION``
+     - RO
+     - [15:8] major, [7:0] minor version of the block. Reads 0x0000_0100 (version 1.0).
    * - 0x010
      - ``WATCHDOG_LIMIT``
      - RW, shadow of ``CFG_COMMIT``

@@ -15,6 +15,13 @@
 #define UK_PARAM_LOG_PORTS_SHIFT     12u
 #define UK_PARAM_LOG_PORTS_MASK      0x0000F000u
 
+#define UK_VERSION                   0x008u
+#define UK_VERSION_MAJOR_SHIFT       8u
+#define UK_VERSION_MAJOR_MASK        0x0000FF00u
+#define UK_VERSION_MINOR_SHIFT       0u
+#define UK_VERSION_MINOR_MASK        0x000000FFu
+#define UK_VERSION_VALUE             0x00000100u /* 1.0 */
+
 /* CONFIGURATION, SHADOWED UNTIL CFG_COMMIT */
 #define UK_WATCHDOG_LIMIT            0x010u
 #define UK_WATCHDOG_LIMIT_MASK       0x0000FFFFu

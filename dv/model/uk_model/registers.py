@@ -2,6 +2,8 @@ from dataclasses import dataclass
 
 NUM_PORTS = 64
 NUM_LABELS = 8
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
 
 # Four expiries of a packet's own timer at the reset timeout of 1,024 cycles take 4,096
 # cycles, more than the 1,500-cycle recovery bound and a resend round trip.
@@ -36,6 +38,7 @@ def build_register_map(num_ports=NUM_PORTS):
     table = [
         Register("ID", 0x000, "RO", reset=0x554B4D31),
         Register("PARAM", 0x004, "RO", 0xFFFF, param),
+        Register("VERSION", 0x008, "RO", 0xFFFF, VERSION_MAJOR << 8 | VERSION_MINOR),
         Register("WATCHDOG_LIMIT", 0x010, "RW", 0xFFFF, 512),
         Register("RETRANS_TIMEOUT", 0x014, "RW", 0xFFFF, 1024),
         Register("RETRY_LIMIT", 0x018, "RW", 0xF, RETRY_LIMIT_RESET),

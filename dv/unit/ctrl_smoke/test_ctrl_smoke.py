@@ -465,7 +465,7 @@ async def test_register_basics(dut):
     assert await bench.read(PART_MASK + 4) == 0x3F
 
     # PSLVERR
-    for addr in (0x008, 0x028, 0x0C0, 0x0FC, 0x102, 0x400 - 4, 0xFFC):
+    for addr in (0x00C, 0x028, 0x0C0, 0x0FC, 0x102, 0x400 - 4, 0xFFC):
         if 0x300 <= addr < 0x300 + 4 * NUM_PORTS:
             continue
         _, error = await bench.access(addr, False)
