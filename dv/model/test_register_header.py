@@ -1,7 +1,8 @@
 import pathlib
 import re
 
-from uk_model.registers import NUM_LABELS, build_register_map
+from uk_model.c_header import parse_header
+from uk_model.registers import NUM_LABELS, register_groups
 from uk_model.routing import criterion_index
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -10,33 +11,9 @@ REGISTER_NOTE = ROOT / "doc" / "registers.rst"
 
 # Defines that belong to a register without carrying its name
 FOREIGN_PREFIXES = {"UK_IRQ_": "IRQ_STATUS", "UK_PART_ERROR_": "PART_STATUS", "UK_NUM_LABELS": "PARAM"}
-INDEXED = re.compile(r"^(?P<base>[A-Z_]+?)(?P<index>\d+)$")
 
 
 # PARSERS
-def c_to_python(expression):
-    expression = re.sub(r"/\*.*?\*/", "", expression)
-    expression = re.sub(r"\(unsigned\)", "", expression)
-    expression = re.sub(r"\b(0x[0-9A-Fa-f]+|\d+)[uU]\b", r"\1", expression)
-    return expression.replace("/", "//").replace("\\\n", " ").strip()
-
-
-def parse_header(text):
-    """Constants and function-like macros of the header as Python values and callables."""
-    constants, macros = {}, {}
-    text = text.replace("\\\n", " ")
-    for line in text.splitlines():
-        found = re.match(r"\s*#define\s+(\w+)(\(([^)]*)\))?\s*(.*)$", line)
-        if not found or found.group(1) == "UK_MIN_REGS_H":
-            continue
-        name, arguments, body = found.group(1), found.group(3), c_to_python(found.group(4))
-        if arguments is not None:
-            macros[name] = eval(f"lambda {arguments}: {body}", {})  # noqa: S307
-        else:
-            constants[name] = eval(body, {}, dict(constants))  # noqa: S307
-    return constants, macros
-
-
 def parse_register_note(text):
     """Rows of the register map table: address, base name, count, access, reset or None, field bits."""
     section = text.split("\nRegister map\n", 1)[1]
@@ -71,26 +48,16 @@ def parse_register_note(text):
     return rows
 
 
-def model_groups(num_ports=64):
-    """Model registers grouped as the documents list them: base name to its registers."""
-    groups = {}
-    for register in build_register_map(num_ports):
-        indexed = INDEXED.match(register.name)
-        base = indexed.group("base") if indexed else register.name
-        groups.setdefault(base, []).append(register)
-    return groups
-
-
 # COMPARISONS
 def header_mismatches(header_text, num_ports=64):
     constants, macros = parse_header(header_text)
-    groups = model_groups(num_ports)
+    groups = register_groups(num_ports)
     found = []
 
     # Offsets
     for base, registers in groups.items():
         name = f"UK_{base}"
-        if len(registers) == 1 and not INDEXED.match(registers[0].name):
+        if registers[0].name == base:
             if constants.get(name) != registers[0].address:
                 found.append(f"{name} is {constants.get(name)!r}, map has {registers[0].address:#05x}")
         elif name not in macros:
@@ -169,7 +136,7 @@ def header_mismatches(header_text, num_ports=64):
 
 
 def note_mismatches(note_text, num_ports=64):
-    groups = model_groups(num_ports)
+    groups = register_groups(num_ports)
     found = []
     rows = parse_register_note(note_text)
     listed = set()
@@ -218,7 +185,7 @@ def test_comparisons_find_a_changed_entry():
 
 
 def test_version_register():
-    version = model_groups()["VERSION"][0]
+    version = register_groups()["VERSION"][0]
     assert (version.address, version.access, version.reset) == (0x008, "RO", 0x0000_0100)
     constants, _ = parse_header(HEADER.read_text())
     major = (constants["UK_VERSION_VALUE"] & constants["UK_VERSION_MAJOR_MASK"]) >> constants["UK_VERSION_MAJOR_SHIFT"]

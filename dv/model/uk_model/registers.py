@@ -88,6 +88,15 @@ def build_register_map(num_ports=NUM_PORTS):
     return table
 
 
+def register_groups(num_ports=NUM_PORTS):
+    """Registers grouped as the register note lists them: base name to its registers in index order."""
+    groups = {}
+    for register in build_register_map(num_ports):
+        base = register.name.rstrip("0123456789") if register.name[-1].isdigit() else register.name
+        groups.setdefault(base, []).append(register)
+    return groups
+
+
 REGISTERS = build_register_map()
 _BY_NAME = {register.name: register for register in REGISTERS}
 _BY_ADDRESS = {register.address: register for register in REGISTERS}
