@@ -7,7 +7,7 @@ from partitions import ApbPort, command_result, wait_command
 from tb import PRIVILEGED, TEST_TIMEOUT_US, TestFailure, setup, unsigned
 from uk_model import Label
 from uk_model.c_header import parse_header
-from uk_model.config import PART_ERROR_ABORTED, SWITCH_EDGE_IDLE, abort_edge_outcome
+from uk_model.config import PART_ERROR_ABORTED, SWITCH_EDGE_IDLE, abort_edge_outcome, partition_command_error
 from uk_model.registers import (
     ABORT_RESULT_EDGE,
     IRQ_PART_DONE,
@@ -311,3 +311,63 @@ async def test_fault_commit_during_publication(dut):
     for source in range(0, 64, 3):
         tb.random_packet(source, (source * 11 + 7) % 64, beats=4)
     await tb.drain(limit=5000)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_partition_command_edges(dut):
+    """Hold, rejection and done of a command on an idle network, at their edges after the go.
+
+    A result reported on edge X is shown by PART_STATUS from edge X + 1, so a read that
+    completes on edge X + 2 returns it and one that completes on edge X + 1 still reads busy.
+    """
+    tb = await setup(dut, seed=707)
+    apb = ApbPort(tb)
+    command = tb.registers["PART_CMD"].address
+    status_address = tb.registers["PART_STATUS"].address
+    everyone = (1 << tb.num_ports) - 1
+    reported = {"rejected": 2, "done": 21}
+
+    # The hold closes every ingress of the region from the 2nd edge.
+    ready = []
+    watching = [True]
+
+    async def watch_ready():
+        while watching[0]:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            ready.append((tb.cycle, unsigned(dut.tx_tile_tready_o)))
+
+    await tb.cycles(2)
+    before = unsigned(dut.tx_tile_tready_o)
+    assert before == everyone, f"tready {before:#x} on an idle network"
+    cocotb.start_soon(watch_ready())
+    _, error, start = await apb.access(command, write=True, data=part_command(0, 0x3F))
+    assert not error
+    status = await wait_command(tb, 300)
+    watching[0] = False
+    assert command_result(status) == (True, False, 0)
+    closed = [cycle - start for cycle, vector in ready if vector != everyone]
+    assert closed and closed[0] == 2, f"ingress closed from edge {closed[:1]} after the go, expected 2"
+    assert all(vector == 0 for cycle, vector in ready if cycle - start in closed), "a port open during the hold"
+    tb.log.info(f"ingress closed after edges {closed[0]} to {closed[-1]} after the go")
+
+    # Rejected (ports 0 to 15 would not agree on their masks) and done on an idle region.
+    masks = [0x3F] * 64
+    masks[0] = 0x0F
+    assert partition_command_error(tb.config, 0, 0x3F, masks) == 1
+    await tb.write("PART_MASK0", 0x0F)
+    for name, expected_code in (("rejected", 1), ("done", 0)):
+        if name == "done":
+            await tb.write("PART_MASK0", 0x3F)
+        for offset in (reported[name] + 1, reported[name] + 2):
+            _, error, start = await apb.access(command, write=True, data=part_command(0, 0x3F))
+            assert not error
+            status, _, _ = await apb.access(status_address, at=start + offset)
+            if offset == reported[name] + 1:
+                assert status & 1, f"{name}: PART_STATUS {status:#x} in a read completing {offset} edges after the go"
+            else:
+                assert command_result(status) == (expected_code == 0, expected_code != 0, expected_code) and \
+                    not status & 1, f"{name}: PART_STATUS {status:#x} in a read completing {offset} edges after the go"
+            await wait_command(tb, 300)
+    assert await tb.read("PART_MASK_ACTIVE0") == 0x3F
+    await tb.drain(limit=100)
