@@ -14,8 +14,8 @@ Ports
 =====
 
 Per-port signals are packed arrays indexed by port number (``[NumPorts-1:0]``). The
-port count is the package constant ``uk_pkg::NumPorts``, 64 for the product. It is set
-at build time by the define ``UK_NUM_PORTS`` (for example ``+define+UK_NUM_PORTS=8`` in
+clock, the reset, the APB signals and ``irq_o`` are single. The port count is the package
+constant ``uk_pkg::NumPorts``, 64 for the product. It is set at build time by the define ``UK_NUM_PORTS`` (for example ``+define+UK_NUM_PORTS=8`` in
 Verilator or ``-DUK_NUM_PORTS=8`` in slang), not by a module parameter.
 
 .. list-table::
@@ -94,10 +94,46 @@ Verilator or ``-DUK_NUM_PORTS=8`` in slang), not by a module parameter.
      - 2
      - bit 1 multicast copy (on every beat of the packet), bit 0 error (on the last beat
        only, zero on the others)
-   * - ``apb_p*``
-     - 
-     - 
-     - APB4 slave, 12-bit address, see ``doc/registers.rst``
+   * - ``apb_psel_i``
+     - in
+     - 1
+     - APB4 select
+   * - ``apb_penable_i``
+     - in
+     - 1
+     - APB4 enable, high in the access phase
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - write when high
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - byte address (register map in ``doc/registers.rst``)
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - write data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - write byte strobes
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - protection, bit 0 privileged
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - transfer complete
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - read data
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - transfer refused (register note, Errors)
    * - ``irq_o``
      - out
      - 1
@@ -338,7 +374,8 @@ still waiting is published after this update and never delays it.
 
 On a region that is already idle, with no stage-m box to switch, the command reports done
 on the 21st edge from the ``PART_CMD`` write (measured by the control unit test
-``test_publication_latency``). An update that switches stage-m boxes waits for the fabric
+``test_publication_latency`` and, at the ports, by ``test_partition_command_edges``,
+both in ``make test``). An update that switches stage-m boxes waits for the fabric
 to do so at worm boundaries, and the fault manager bounds that wait, so a command that
 has switched is done at most 2 x 16,383 + 16 cycles after the switch, whatever the
 traffic of other partitions (fault manager note, update sequence).
@@ -347,7 +384,9 @@ traffic of other partitions (fault manager note, update sequence).
 in the first T cycles of the hold, the command ends with code 2 and nothing switched.
 While the command waits, a fault label that lands in the region ends it with code 3 and
 nothing switched. A rejected command reports on the 2nd edge after the write.
-``PART_STATUS`` shows a result from the edge after it is reported.
+``PART_STATUS`` shows a result from the edge after it is reported, so a read that completes
+on the 2nd edge after the report returns it and one that completes on the 1st still reads
+busy.
 
 Software aborts a running command by writing ``PART_CMD`` with bit 30 set while
 ``PART_STATUS`` shows busy. That write is never refused for being made while busy, and
@@ -510,11 +549,48 @@ number and clears the stored multicast number of that source.
 These rules are checked by the protocol models (``make model``); see
 ``doc/protocol.rst``.
 
+Requests that meet
+==================
+
+Where requests meet on one port, link or token, nothing is lost and the outcome is as
+follows. Register accesses that meet a hardware update are in the register note
+(Hardware updates and software writes), the partition command events in the table
+above, and a reset ends everything it meets (Reset).
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - requests in the same cycle
+     - outcome
+   * - one egress port
+     - packets of several sources
+     - the order between sources is free, the beats of a packet stay contiguous, and
+       each pair keeps its ingress order
+   * - one box output
+     - heads of both inputs on one VC
+     - round robin per output, seen at the ports only as the free order between sources
+   * - one link
+     - a data flit and an acknowledgment
+     - each VC has its own credits, so neither blocks the other, and their order is free
+   * - multicast token of a partition
+     - multicasts of several sources
+     - granted round robin, one multicast worm in the partition at a time, and the order
+       between sources is free
+   * - status port of one ingress
+     - several reports
+     - one report per cycle, the others wait and none is lost, and their order is free
+   * - ingress of a held region
+     - a first beat and a partition hold
+     - a first beat accepted before the hold (up to the 2nd edge after the go) is taken
+       with its whole packet, and no first beat is accepted after it
+
 Registers
 =========
 
 The APB4 slave, its register map, its errors and the outcome of every access that meets
-a hardware update in the same cycle are given in the register note. One rule there
+a hardware update in the same cycle are given in the register note. Software identifies
+the block by ``ID`` and ``VERSION``. One rule there
 protects the fault handling and is repeated here. The credit watchdog is the only thing
 that ends a worm whose tail was lost on an injection link, and a stage-m switch waits
 for that worm. Software therefore cannot turn the watchdog off while faults are in use:
@@ -543,7 +619,9 @@ Reset
 
 There is one clock and one reset. ``rst_ni`` is asynchronous and active low. Its
 assertion resets all control state of the block at once, without waiting for a clock
-edge. FIFO and buffer storage is not reset, and it is never read before it is written
+edge. The block has no second clock domain and no reset of a part, so a reset always
+takes the ports, the fabric and the registers together, and no port stays open while
+logic behind it is in reset. FIFO and buffer storage is not reset, and it is never read before it is written
 again because every FIFO restarts empty. The release of ``rst_ni`` is synchronized inside
 the block. Counting rising edges of ``clk_i`` from the release of
 ``rst_ni``, the block leaves reset on the 2nd edge and opens its ports on the 3rd. From
@@ -553,7 +631,8 @@ the assertion of ``rst_ni`` up to that 3rd edge:
   transfer completes. The cycle after the 3rd edge accepts both. An APB transfer whose
   setup phase started earlier completes normally in that cycle, because the address is
   decoded again in every selected cycle;
-* ``rx_tile_tvalid_o``, ``tx_tile_status_valid_o`` and ``irq_o`` are low;
+* ``rx_tile_tvalid_o``, ``tx_tile_status_valid_o`` and ``irq_o`` are low, from the
+  assertion itself, not from the next edge;
 * ``PSLVERR`` and ``PRDATA`` have no meaning while ``apb_pready_o`` is low.
 
 A reset in mid-traffic loses everything in flight. A packet that was leaving an egress
@@ -578,6 +657,13 @@ reset the state is:
    * - fault manager
      - no labels, every generation 0, every stage-m box bypassed and every stage-0 box in
        the path, no unreachable pairs
+   * - transmitter, per port
+     - no packet queued or partly taken, every retransmission slot free, no acknowledgment
+       to send, no status report pending, every credit of both VCs of the injection link
+       at the port, next unicast number 0 and no multicast mirror for every destination,
+       no multicast active and no token held
+   * - fabric
+     - every box FIFO empty with its credits at the sender, no worm open and no dead mark
    * - receiver, per port
      - both input FIFOs empty with all credits at their senders, no packet open, egress
        register empty, answer queue empty, expected unicast number 0 and no valid
