@@ -371,3 +371,34 @@ async def test_partition_command_edges(dut):
             await wait_command(tb, 300)
     assert await tb.read("PART_MASK_ACTIVE0") == 0x3F
     await tb.drain(limit=100)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_partition_timeout_against_switch(dut):
+    """On an idle region the switch is taken in the 5th cycle of the hold, so a PART_TIMEOUT of
+    4 or less ends the command with code 2 and nothing switched, and 5 or more lets it switch."""
+    tb = await setup(dut, seed=708)
+    await tb.set_partitions(SPLIT)
+    hold_cycles = SWITCH_EDGE_IDLE - 2
+    outcomes = {}
+    for timeout in (1, hold_cycles - 1, hold_cycles, hold_cycles + 1, 100):
+        target = UPPER_QUARTERS if tb.config.free_mask[48] == 0x1F else SPLIT
+        await tb.write("PART_TIMEOUT", timeout)
+        for port in range(32, 64):
+            await tb.write(f"PART_MASK{port}", target[port])
+        await tb.write("PART_CMD", part_command(32, 0x1F))
+        status = await wait_command(tb, 300)
+        expected = 2 if timeout < hold_cycles else 0
+        outcomes[timeout] = command_result(status)[2]
+        assert command_result(status) == (expected == 0, expected != 0, expected), \
+            f"PART_TIMEOUT {timeout}: PART_STATUS {status:#x}"
+        if expected == 0:
+            tb.config.free_mask[32:] = target[32:]
+        for port in (32, 47, 48, 63):
+            value = await tb.read(f"PART_MASK_ACTIVE{port}")
+            assert value == tb.config.free_mask[port], f"PART_TIMEOUT {timeout}: PART_MASK_ACTIVE{port} {value:#x}"
+    tb.log.info(f"result code by PART_TIMEOUT: {outcomes}")
+    for source in (33, 40, 50, 60):
+        tb.random_packet(source, source ^ 0x10)
+        tb.random_packet(source, source ^ 0x04)
+    await tb.drain(limit=3000)
