@@ -8,6 +8,7 @@ from tb import PRIVILEGED, TEST_TIMEOUT_US, TestFailure, setup, unsigned
 from uk_model import Label
 from uk_model.c_header import parse_header
 from uk_model.config import PART_ERROR_ABORTED, SWITCH_EDGE_IDLE, abort_edge_outcome, partition_command_error
+from uk_model.config import region_holds_label
 from uk_model.registers import (
     ABORT_RESULT_EDGE,
     IRQ_PART_DONE,
@@ -398,6 +399,65 @@ async def test_partition_timeout_against_switch(dut):
             value = await tb.read(f"PART_MASK_ACTIVE{port}")
             assert value == tb.config.free_mask[port], f"PART_TIMEOUT {timeout}: PART_MASK_ACTIVE{port} {value:#x}"
     tb.log.info(f"result code by PART_TIMEOUT: {outcomes}")
+    for source in (33, 40, 50, 60):
+        tb.random_packet(source, source ^ 0x10)
+        tb.random_packet(source, source ^ 0x04)
+    await tb.drain(limit=3000)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_label_commit_against_partition_switch(dut):
+    """FAULT_COMMITs of a label in the region swept across a command on an idle region.
+
+    A label that reaches the fault manager while the command waits aborts it with nothing
+    switched, one that comes after the switch does not, and either way the label is
+    published and the masks match the result.
+    """
+    tb = await setup(dut, seed=709)
+    apb = ApbPort(tb)
+    await tb.set_partitions(SPLIT)
+    command = tb.registers["PART_CMD"].address
+    commit = tb.registers["FAULT_COMMIT"].address
+    label = Label(stage=2, link=40)
+    assert region_holds_label(tb.config, label, 32, 0x1F)
+    outcomes = {}
+    for offset in (-80, -16, -12, -9, -6, -3, 3, 4, 5, 6, 7, 8, 10):
+        target = UPPER_QUARTERS if tb.config.free_mask[48] == 0x1F else SPLIT
+        for port in range(32, 64):
+            await tb.write(f"PART_MASK{port}", target[port])
+        await tb.write("SW_LABEL0", label.to_register())
+        if offset < 0:
+            _, _, edge = await apb.access(commit, write=True, data=1)
+            _, _, start = await apb.access(command, write=True, data=part_command(32, 0x1F), at=edge - offset)
+        else:
+            _, _, start = await apb.access(command, write=True, data=part_command(32, 0x1F))
+            _, _, edge = await apb.access(commit, write=True, data=1, at=start + offset)
+        assert edge - start == offset, f"commit at {edge - start}, wanted {offset}"
+        status = await wait_command(tb, 2000)
+        done, error, code = command_result(status)
+        outcomes[offset] = code
+        switched = await tb.read("PART_MASK_ACTIVE48") == target[48]
+        assert (done, error, code) in ((True, False, 0), (False, True, PART_ERROR_ABORTED)), \
+            f"commit {offset} edges from the go: PART_STATUS {status:#x}"
+        assert switched == (code == 0), f"commit {offset} edges from the go: code {code}, masks switched {switched}"
+        if switched:
+            tb.config.free_mask[32:] = target[32:]
+        await tb.cycles(300)
+        assert await tb.read("LABEL0") == label.to_register(), f"commit {offset} edges from the go: label lost"
+
+        # Clear the label before the next round.
+        await tb.write("SW_LABEL0", 0)
+        await tb.write("FAULT_COMMIT", 1)
+        await tb.cycles(300)
+        assert await tb.read("LABEL0") == 0
+    tb.log.info(f"result code by FAULT_COMMIT edge against the go: {outcomes}")
+    assert outcomes[-80] == 0, "a label published long before the go aborted the command"
+    assert all(outcomes[offset] == 0 for offset in outcomes if offset >= SWITCH_EDGE_IDLE), \
+        "a label committed after the switch aborted the command"
+    waiting = [offset for offset in outcomes if 0 < offset < SWITCH_EDGE_IDLE]
+    assert all(outcomes[offset] == PART_ERROR_ABORTED for offset in waiting), \
+        f"a label that reached the fault manager while the command waited did not abort it: {outcomes}"
+
     for source in (33, 40, 50, 60):
         tb.random_packet(source, source ^ 0x10)
         tb.random_packet(source, source ^ 0x04)
