@@ -15,8 +15,9 @@ Ports
 
 Per-port signals are packed arrays indexed by port number (``[NumPorts-1:0]``). The
 clock, the reset, the APB signals and ``irq_o`` are single. The port count is the package
-constant ``uk_pkg::NumPorts``, 64 for the product. It is set at build time by the define ``UK_NUM_PORTS`` (for example ``+define+UK_NUM_PORTS=8`` in
-Verilator or ``-DUK_NUM_PORTS=8`` in slang), not by a module parameter.
+constant ``uk_pkg::NumPorts``, 64 for the product. It is set at build time by the define
+``UK_NUM_PORTS`` (for example ``+define+UK_NUM_PORTS=8`` in Verilator or
+``-DUK_NUM_PORTS=8`` in slang), not by a module parameter.
 
 .. list-table::
    :header-rows: 1
@@ -590,8 +591,8 @@ Registers
 
 The APB4 slave, its register map, its errors and the outcome of every access that meets
 a hardware update in the same cycle are given in the register note. Software identifies
-the block by ``ID`` and ``VERSION``. One rule there
-protects the fault handling and is repeated here. The credit watchdog is the only thing
+the block by ``ID`` and ``VERSION``. One rule there protects the fault handling and is
+repeated here. The credit watchdog is the only thing
 that ends a worm whose tail was lost on an injection link, and a stage-m switch waits
 for that worm. Software therefore cannot turn the watchdog off while faults are in use:
 
@@ -621,8 +622,8 @@ There is one clock and one reset. ``rst_ni`` is asynchronous and active low. Its
 assertion resets all control state of the block at once, without waiting for a clock
 edge. The block has no second clock domain and no reset of a part, so a reset always
 takes the ports, the fabric and the registers together, and no port stays open while
-logic behind it is in reset. FIFO and buffer storage is not reset, and it is never read before it is written
-again because every FIFO restarts empty. The release of ``rst_ni`` is synchronized inside
+logic behind it is in reset. FIFO and buffer storage is not reset, and it is never read
+before it is written again because every FIFO restarts empty. The release of ``rst_ni`` is synchronized inside
 the block. Counting rising edges of ``clk_i`` from the release of
 ``rst_ni``, the block leaves reset on the 2nd edge and opens its ports on the 3rd. From
 the assertion of ``rst_ni`` up to that 3rd edge:

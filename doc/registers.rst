@@ -5,8 +5,9 @@ Registers
 Software sees Uckfield-MIN through an APB4 slave with a 12-bit byte address and 32-bit
 registers. Every register is word aligned. The slave answers with zero wait states, so
 ``apb_pready_o`` is high in every access phase, except from the assertion of reset up to
-the 3rd rising edge after its release (interface note, Reset). Byte strobes are honoured on writes. A bit whose strobe is low keeps
-its value, and an action bit (a commit or go) whose strobe is low does nothing.
+the 3rd rising edge after its release (interface note, Reset). Byte strobes are honoured
+on writes. A bit whose strobe is low keeps its value, and an action bit (a commit or go)
+whose strobe is low does nothing.
 
 The configuration that the network uses is held in two copies. Software writes a shadow
 register, and the shadow is copied to the active state by a commit. Shadow registers read
