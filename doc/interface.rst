@@ -623,8 +623,8 @@ assertion resets all control state of the block at once, without waiting for a c
 edge. The block has no second clock domain and no reset of a part, so a reset always
 takes the ports, the fabric and the registers together, and no port stays open while
 logic behind it is in reset. FIFO and buffer storage is not reset, and it is never read
-before it is written again because every FIFO restarts empty. The release of ``rst_ni`` is synchronized inside
-the block. Counting rising edges of ``clk_i`` from the release of
+before it is written again because every FIFO restarts empty. The release of ``rst_ni``
+is synchronized inside the block. Counting rising edges of ``clk_i`` from the release of
 ``rst_ni``, the block leaves reset on the 2nd edge and opens its ports on the 3rd. From
 the assertion of ``rst_ni`` up to that 3rd edge:
 
