@@ -3,6 +3,7 @@ import pathlib
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
+from faults import FLIT_DATA, FLIT_HEAD, FLIT_TAIL, FLIT_VC, Faults, bit, check_no_labels, configure, fault_setup, is_valid
 from partitions import ApbPort, command_result, wait_command
 from tb import PRIVILEGED, TEST_TIMEOUT_US, TestFailure, setup, unsigned
 from uk_model import Label
@@ -11,6 +12,7 @@ from uk_model.config import PART_ERROR_ABORTED, SWITCH_EDGE_IDLE, abort_edge_out
 from uk_model.config import region_holds_label
 from uk_model.registers import (
     ABORT_RESULT_EDGE,
+    IRQ_LINK_EVENT,
     IRQ_PART_DONE,
     PART_CMD_ABORT,
     PART_CMD_GO,
@@ -462,3 +464,37 @@ async def test_label_commit_against_partition_switch(dut):
         tb.random_packet(source, source ^ 0x10)
         tb.random_packet(source, source ^ 0x04)
     await tb.drain(limit=3000)
+
+
+# PORT LINK EVENTS
+def body_flit(value):
+    return is_valid(value) and not bit(value, FLIT_HEAD) and not bit(value, FLIT_TAIL) and not bit(value, FLIT_VC)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ejection_parity_and_misroute_events(dut):
+    """A parity error and a misrouted head on an ejection link set their LINK_EVENT bits at the
+    receiving port only, publish no label, and the packets are delivered again."""
+    tb = await fault_setup(dut, seed=710)
+    tb.board.allow_error_copies = True  # the upset packet ends with tuser[0] and is resent
+    faults = Faults(tb)
+    await configure(tb, timeout=200)
+    cases = (
+        ("parity", 1 << 8, lambda dest: faults.flip_flits(0, dest, 1 << (FLIT_DATA + 5), count=1, select=body_flit)),
+        ("misroute", 1 << 9, lambda dest: faults.misroute_heads(0, dest, count=1)),
+    )
+    for (name, expected, inject), (source, dest) in zip(cases, ((9, 44), (50, 17))):
+        await tb.write("IRQ_STATUS", 0x1FF)
+        tamper = inject(dest)
+        tb.random_packet(source, dest, beats=5)
+        await tb.drain(limit=3000)
+        tamper.stop()
+        assert tamper.changed == 1, f"the ejection {name} upset did not happen"
+        await tb.cycles(8)
+        events = {port: await tb.read(f"LINK_EVENT{port}") for port in (source, dest)}
+        assert events == {source: 0, dest: expected}, f"ejection {name} on link {dest}: LINK_EVENT {events}"
+        ports = (await tb.read("LINK_EVENT_PORTS_LO"), await tb.read("LINK_EVENT_PORTS_HI"))
+        assert ports == ((1 << dest, 0) if dest < 32 else (0, 1 << (dest - 32))), f"LINK_EVENT_PORTS {ports}"
+        assert await tb.read("IRQ_STATUS") & IRQ_LINK_EVENT, f"ejection {name}: no link event interrupt"
+        await tb.write(f"LINK_EVENT{dest}", 0xF0F)
+        await check_no_labels(tb, f"after an ejection {name} event")
