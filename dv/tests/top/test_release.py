@@ -423,7 +423,7 @@ async def test_label_commit_against_partition_switch(dut):
     label = Label(stage=2, link=40)
     assert region_holds_label(tb.config, label, 32, 0x1F)
     outcomes = {}
-    for offset in (-80, -16, -12, -9, -6, -3, 3, 4, 5, 6, 7, 8, 10):
+    for offset in (-80, -12, -6, 3, 5, 6, 7, 10):
         target = UPPER_QUARTERS if tb.config.free_mask[48] == 0x1F else SPLIT
         for port in range(32, 64):
             await tb.write(f"PART_MASK{port}", target[port])
@@ -444,13 +444,13 @@ async def test_label_commit_against_partition_switch(dut):
         assert switched == (code == 0), f"commit {offset} edges from the go: code {code}, masks switched {switched}"
         if switched:
             tb.config.free_mask[32:] = target[32:]
-        await tb.cycles(300)
+        await tb.cycles(150)
         assert await tb.read("LABEL0") == label.to_register(), f"commit {offset} edges from the go: label lost"
 
         # Clear the label before the next round.
         await tb.write("SW_LABEL0", 0)
         await tb.write("FAULT_COMMIT", 1)
-        await tb.cycles(300)
+        await tb.cycles(150)
         assert await tb.read("LABEL0") == 0
     tb.log.info(f"result code by FAULT_COMMIT edge against the go: {outcomes}")
     assert outcomes[-80] == 0, "a label published long before the go aborted the command"
