@@ -479,3 +479,17 @@ not simulate the whole block.
        which the mark falls.
      - ``fabric_smoke.dead_level_m_link_behind_bypass``,
        ``test_review_fixes.test_level_m_labels_toggled_saturated``
+   * - RV-6
+     - Halves 0-31 and 32-63, no traffic. A command splits 32-63 while a
+       ``FAULT_COMMIT`` of a label on stage 2, link 40 is placed from 80 edges before the
+       go to 10 after it. Commits completing 3 to 6 edges after the go did not abort the
+       command, which the interface and register notes promised for any label reaching
+       the fault manager during the wait. The label was published after done, under the
+       new partitions.
+     - low (notes wider than the design, nothing lost or held)
+     - The interface and register notes were narrowed to the fault manager's rule: a
+       label aborts only while its update is between its two steps in a wait cycle, so a
+       commit after the go on an idle region never aborts. The test failed against the
+       wider text and now takes its expected results from that rule in the model.
+     - ``test_release.test_label_commit_against_partition_switch``,
+       ``test_review_model.test_label_commit_against_the_switch``

@@ -383,8 +383,15 @@ traffic of other partitions (fault manager note, update sequence).
 
 ``PART_TIMEOUT`` limits the wait. When it is T (not 0) and the switch has not been taken
 in the first T cycles of the hold, the command ends with code 2 and nothing switched.
-While the command waits, a fault label that lands in the region ends it with code 3 and
-nothing switched. A rejected command reports on the 2nd edge after the write.
+
+A fault label in the region ends the command with code 3 and nothing switched when, in a
+cycle of the wait, the fault manager has put out the label's dead marks (its first step)
+but not yet the label itself (its second step). A label whose first step comes after the
+switch does not end the command, and is published after done under the new partitions.
+On an idle region a ``FAULT_COMMIT`` that completes after the go therefore never aborts
+the command. The register note (partition commands) gives the edges for earlier commits.
+
+A rejected command reports on the 2nd edge after the write.
 ``PART_STATUS`` shows a result from the edge after it is reported, so a read that completes
 on the 2nd edge after the report returns it and one that completes on the 1st still reads
 busy.

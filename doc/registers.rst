@@ -367,10 +367,26 @@ manager note).
      - aborted: a fault label inside the region, or a software abort, arrived before the
        switch, nothing switched
 
-A label that reaches the fault manager while a command waits for its region to drain,
-from a ``FAULT_COMMIT`` or from the error counts, aborts that command when the label
-covers a link of the region. Once the masks have switched, a command is no longer
-aborted, neither by a label nor by software.
+A label that covers a link of the region, from a ``FAULT_COMMIT`` or from the error
+counts, aborts a waiting command when the fault manager has put out the label's first step
+(its dead marks) but not yet its second (the label in ``LABEL``) in a cycle of the wait.
+The wait runs from the 2nd edge after the go up to the switch cycle, the cycle before the
+7th edge on an idle region. The first step of a commit appears after the 6th edge from
+its write and the label after the 14th, or later when stage-m boxes have to switch in
+first (see fault configuration). On an idle region, counting edges from the go:
+
+- a ``FAULT_COMMIT`` that completes after the go never aborts the command, because its
+  first step comes after the switch. The fault manager cuts its update short at the
+  switch and runs it again after the region's update, so the label appears in ``LABEL``
+  after the command is done and is published under the new partitions;
+- a ``FAULT_COMMIT`` that completes 1 to 11 edges before the go always aborts it;
+- an earlier one aborts it when its label appears in ``LABEL`` after the 2nd edge, and
+  does not when the label appears before. Such a label is an ordinary label, and the
+  update after the switch takes it into the new partitions. For a label that appears on
+  the 2nd edge itself, the edge on which the hold begins, either result is allowed.
+
+The label is published in every case. Once the masks have switched, a command is no
+longer aborted, neither by a label nor by software.
 
 Abort
 -----
@@ -544,7 +560,8 @@ Where hardware and software meet on one field in the same cycle, nothing is lost
    * - fault manager
      - ``FAULT_COMMIT`` and a running partition command
      - the commit is taken, and a new label inside the command's region aborts it
-       (error code 3) if the region has not switched yet
+       (error code 3) when its first step is out before the switch and its second is not
+       yet out when the hold begins (see partition commands)
    * - fault manager
      - a ``FAULT_COMMIT`` while the previous one is still being published
      - both are applied in order, and the published state ends at the second

@@ -15,6 +15,7 @@ from uk_model import (
     unreachable_pairs,
 )
 from uk_model.config import PART_ERROR_ABORTED, PART_ERROR_NONE, PART_ERROR_REGION, PART_ERROR_TIMEOUT
+from uk_model.config import label_commit_outcomes
 from uk_model.registers import (
     ABORT_RESULT_EDGE,
     PART_CMD_ABORT,
@@ -171,6 +172,32 @@ def test_abort_edge_against_the_switch():
         assert code == PART_ERROR_NONE and after.partition(40) == set(range(32, 48)), edge
     assert ABORT_RESULT_EDGE == 2
 
+
+
+def test_label_commit_against_the_switch():
+    # Edges from the go on an idle region: hold from the 2nd, switch on the 7th. A commit's
+    # step one comes after its 6th edge and its labels after the 14th or later.
+    config = Config(free_mask=[0x1F] * 64)
+    halves = [0x1F] * 32 + [0x0F] * 32
+    label = Label(stage=2, link=40)
+
+    def codes(edge, published=(None, None)):
+        return sorted(code for code, _ in label_commit_outcomes(config, 32, 0x1F, halves, label, edge, published))
+
+    for edge in range(-11, 1):
+        assert codes(edge) == [PART_ERROR_ABORTED], edge
+    assert codes(-12) == [PART_ERROR_NONE, PART_ERROR_ABORTED]
+    assert codes(-12, (3, 5)) == [PART_ERROR_ABORTED]
+    assert codes(-80, (-67, -64)) == [PART_ERROR_NONE]
+    assert codes(-80) == [PART_ERROR_NONE, PART_ERROR_ABORTED]
+    assert codes(1) == [PART_ERROR_NONE, PART_ERROR_ABORTED]
+    for edge in range(2, 12):
+        assert codes(edge) == [PART_ERROR_NONE], edge
+    # Outside the region never aborts.
+    outside = label_commit_outcomes(config, 32, 0x1F, halves, Label(stage=2, link=8), -6)
+    assert [code for code, _ in outside] == [PART_ERROR_NONE]
+    code, after = label_commit_outcomes(config, 32, 0x1F, halves, label, 5)[0]
+    assert after.partition(40) == set(range(32, 48))
 
 def test_same_cycle_partition_events():
     config = Config(free_mask=[0x1F] * 64)

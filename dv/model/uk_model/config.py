@@ -216,8 +216,15 @@ PART_ERROR_TIMEOUT = 2
 PART_ERROR_ABORTED = 3
 
 
-# Rising edges from the one that completes the go on an idle region to the switch.
+# Rising edges from the one that completes the go on an idle region to the start of the
+# hold and to the switch.
+HOLD_EDGE = 2
 SWITCH_EDGE_IDLE = 7
+
+# Rising edges from the one that completes a FAULT_COMMIT write on an idle unit to its
+# step one (dead marks) and its step two (labels in LABEL).
+COMMIT_STEP_ONE_EDGE = 6
+COMMIT_LABEL_EDGE = 14
 
 
 def partition_command_outcome(config, base, mask, new_masks, aborted=False, abort_meets_switch=False,
@@ -249,6 +256,33 @@ def abort_edge_outcome(config, base, mask, new_masks, edge):
     before = edge < SWITCH_EDGE_IDLE - 1
     meets = edge == SWITCH_EDGE_IDLE - 1
     return partition_command_outcome(config, base, mask, new_masks, aborted=before, abort_meets_switch=meets)
+
+
+def label_commit_outcomes(config, base, mask, new_masks, label, edge, published=(None, None)):
+    """Outcomes allowed for a command on an idle region and a FAULT_COMMIT of `label` whose
+    write completes on rising edge `edge` from the go (negative before it).
+
+    The command is aborted when the label lies in the region and the commit's update is
+    between its two steps in a wait cycle, from the hold's edge up to the switch cycle.
+    Step one appears after the 6th edge from the commit. The labels appear in LABEL after
+    the 14th, or later when a stage-m box has to switch in first, so `published` may
+    narrow that edge (earliest, latest, from the go) to what the registers showed. Labels
+    that appear on the hold's edge, or a step one on the switch edge, leave the order free
+    and both outcomes are allowed. Returns a list of (code, configuration after).
+    """
+    switched = partition_command_outcome(config, base, mask, new_masks)
+    aborted = partition_command_outcome(config, base, mask, new_masks, aborted=True)
+    step_one = edge + COMMIT_STEP_ONE_EDGE
+    if not region_holds_label(config, label, base, mask) or step_one > SWITCH_EDGE_IDLE:
+        return [switched]
+    earliest, latest = published
+    earliest = edge + COMMIT_LABEL_EDGE if earliest is None else max(earliest, edge + COMMIT_LABEL_EDGE)
+    outcomes = []
+    if latest is None or latest >= HOLD_EDGE:
+        outcomes.append(aborted)
+    if earliest <= HOLD_EDGE or step_one == SWITCH_EDGE_IDLE:
+        outcomes.append(switched)
+    return outcomes
 
 
 def head_allowed(config, link, source, dest):

@@ -9,7 +9,7 @@ from tb import PRIVILEGED, TEST_TIMEOUT_US, TestFailure, setup, unsigned
 from uk_model import Label
 from uk_model.c_header import parse_header
 from uk_model.config import PART_ERROR_ABORTED, SWITCH_EDGE_IDLE, abort_edge_outcome, partition_command_error
-from uk_model.config import region_holds_label
+from uk_model.config import COMMIT_LABEL_EDGE, COMMIT_STEP_ONE_EDGE, HOLD_EDGE, label_commit_outcomes, region_holds_label
 from uk_model.registers import (
     ABORT_RESULT_EDGE,
     IRQ_LINK_EVENT,
@@ -407,58 +407,111 @@ async def test_partition_timeout_against_switch(dut):
     await tb.drain(limit=3000)
 
 
+async def watch_ready(tb, ports, seen, running):
+    """(edge, tready of the ports) after every edge while running."""
+    bits = sum(1 << port for port in ports)
+    while running[0]:
+        await RisingEdge(tb.dut.clk_i)
+        await ReadOnly()
+        seen.append((tb.cycle, unsigned(tb.dut.tx_tile_tready_o) & bits))
+
+
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_label_commit_against_partition_switch(dut):
     """FAULT_COMMITs of a label in the region swept across a command on an idle region.
 
-    A label that reaches the fault manager while the command waits aborts it with nothing
-    switched, one that comes after the switch does not, and either way the label is
-    published and the masks match the result.
+    The label aborts the command when its update is between its two steps while the command
+    waits (model, label_commit_outcomes). A label whose step one comes after the switch
+    does not, and is published after done under the new partitions. Either way the label is
+    published no earlier than the 14th edge and the masks match the result.
     """
     tb = await setup(dut, seed=709)
     apb = ApbPort(tb)
     await tb.set_partitions(SPLIT)
     command = tb.registers["PART_CMD"].address
     commit = tb.registers["FAULT_COMMIT"].address
+    label0 = tb.registers["LABEL0"].address
     label = Label(stage=2, link=40)
+    region = range(32, 64)
+    everyone = sum(1 << port for port in region)
     assert region_holds_label(tb.config, label, 32, 0x1F)
     outcomes = {}
     for offset in (-80, -12, -6, 3, 5, 6, 7, 10):
         target = UPPER_QUARTERS if tb.config.free_mask[48] == 0x1F else SPLIT
-        for port in range(32, 64):
+        for port in region:
             await tb.write(f"PART_MASK{port}", target[port])
         await tb.write("SW_LABEL0", label.to_register())
+        tb.config.labels = [label] + [None] * 7
+        seen, running = [], [True]
+        cocotb.start_soon(watch_ready(tb, region, seen, running))
+        reads = []
+
+        async def read_label(at=None):
+            value, _, edge = await apb.access(label0, at=at)
+            reads.append((edge, value))
+
+        # LABEL0 is read every 3rd edge from the commit, around the go, until it shows the label.
         if offset < 0:
             _, _, edge = await apb.access(commit, write=True, data=1)
-            _, _, start = await apb.access(command, write=True, data=part_command(32, 0x1F), at=edge - offset)
+            start = edge - offset
+            while tb.cycle + 6 <= start and not any(value for _, value in reads):
+                await read_label()
+            await apb.access(command, write=True, data=part_command(32, 0x1F), at=start)
         else:
             _, _, start = await apb.access(command, write=True, data=part_command(32, 0x1F))
             _, _, edge = await apb.access(commit, write=True, data=1, at=start + offset)
         assert edge - start == offset, f"commit at {edge - start}, wanted {offset}"
+        while not any(value for _, value in reads):
+            await read_label()
+            if tb.cycle - start > 1000:
+                raise TestFailure(f"commit {offset} edges from the go: label not published after 1000 cycles")
         status = await wait_command(tb, 2000)
+        running[0] = False
         done, error, code = command_result(status)
         outcomes[offset] = code
-        switched = await tb.read("PART_MASK_ACTIVE48") == target[48]
-        assert (done, error, code) in ((True, False, 0), (False, True, PART_ERROR_ABORTED)), \
-            f"commit {offset} edges from the go: PART_STATUS {status:#x}"
-        assert switched == (code == 0), f"commit {offset} edges from the go: code {code}, masks switched {switched}"
-        if switched:
-            tb.config.free_mask[32:] = target[32:]
+
+        # Edges from the go: hold, release, and the label's publication as LABEL0 showed it.
+        held = [cycle - start for cycle, ready in seen if ready == 0]
+        assert held and held[0] == HOLD_EDGE, f"commit {offset} edges from the go: hold from edge {held[:1]}"
+        released = next((cycle - start for cycle, ready in seen if cycle - start > held[0] and ready == everyone), None)
+        assert released is not None, f"commit {offset} edges from the go: hold never released"
+        assert all(value in (0, label.to_register()) for _, value in reads), f"LABEL0 reads {reads}"
+        earliest = max((cycle for cycle, value in reads if value == 0), default=edge) - start
+        latest = min(cycle for cycle, value in reads if value) - start - 1
+        assert earliest <= latest, f"commit {offset} edges from the go: LABEL0 reads {reads}"
+        assert latest >= offset + COMMIT_LABEL_EDGE, \
+            f"commit {offset} edges from the go: label published by edge {latest}, before its 14th edge"
+
+        allowed = label_commit_outcomes(tb.config, 32, 0x1F, target, label, offset, (earliest, latest))
+        codes = [allowed_code for allowed_code, _ in allowed]
+        tb.log.info(f"commit {offset}: hold {held[0]} to {released}, label published after edge "
+                    f"{earliest} to {latest}, code {code}, allowed {codes}")
+        matches = [after for allowed_code, after in allowed if allowed_code == code]
+        assert matches and (done, error) == (code == 0, code != 0), \
+            f"commit {offset} edges from the go: PART_STATUS {status:#x}, allowed codes {codes}"
+        tb.config.free_mask = list(matches[0].free_mask)
+        for port in (32, 47, 48, 63):
+            value = await tb.read(f"PART_MASK_ACTIVE{port}")
+            assert value == tb.config.free_mask[port], f"commit {offset}: PART_MASK_ACTIVE{port} {value:#x}"
+        if offset + COMMIT_STEP_ONE_EDGE > SWITCH_EDGE_IDLE:
+            assert code == 0 and earliest > released, \
+                f"commit {offset} edges from the go: label published after edge {earliest}, done on {released}"
+
+        # Published under the partitions that the result left.
         await tb.cycles(150)
         assert await tb.read("LABEL0") == label.to_register(), f"commit {offset} edges from the go: label lost"
+        for name in ("STAGEM_ENABLE", "STAGEM_ACTIVE"):
+            value = await tb.read(name)
+            expected = tb.config.stagem_enable_mask()
+            assert value == expected, f"commit {offset} edges from the go: {name} {value:#x}, model {expected:#x}"
 
         # Clear the label before the next round.
         await tb.write("SW_LABEL0", 0)
         await tb.write("FAULT_COMMIT", 1)
+        tb.config.labels = [None] * 8
         await tb.cycles(150)
-        assert await tb.read("LABEL0") == 0
+        assert await tb.read("LABEL0") == 0 and await tb.read("STAGEM_ENABLE") == 0
     tb.log.info(f"result code by FAULT_COMMIT edge against the go: {outcomes}")
-    assert outcomes[-80] == 0, "a label published long before the go aborted the command"
-    assert all(outcomes[offset] == 0 for offset in outcomes if offset >= SWITCH_EDGE_IDLE), \
-        "a label committed after the switch aborted the command"
-    waiting = [offset for offset in outcomes if 0 < offset < SWITCH_EDGE_IDLE]
-    assert all(outcomes[offset] == PART_ERROR_ABORTED for offset in waiting), \
-        f"a label that reached the fault manager while the command waited did not abort it: {outcomes}"
 
     for source in (33, 40, 50, 60):
         tb.random_packet(source, source ^ 0x10)
