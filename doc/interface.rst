@@ -1,6 +1,6 @@
-=====================
+======================
 Uckfield-MIN interface
-=====================
+======================
 
 Uckfield-MIN connects 64 tiles. Each tile owns one ingress port, where it offers packets
 on AXI4-Stream, and one egress port, where it receives them. Software configures the
