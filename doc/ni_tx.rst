@@ -25,7 +25,10 @@ Structure
      - purged links folded into two path flags per port, for each direction
    * - ``uk_ni_tx_send``
      - data VC sender: new worms from the queue, resends and multicast copies from the
-       buffer, CRC-32, SECDED write and correction
+       buffer, CRC-32
+   * - ``uk_ni_tx_buffer``
+     - retransmission buffer, its write pipeline, the resend read pointers and two-word
+       decode buffer, SECDED write and correction
    * - ``uk_ni_tx_slots``
      - four slots, age order, timers, retries, unicast sequence numbers, status reports
    * - ``uk_ni_tx_mcast``

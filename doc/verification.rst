@@ -577,17 +577,17 @@ of this landing.
      - killed
    * - M13
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:453``: ``crc_head_load = 1'b1;`` to ``crc_head_load = 1'b0;``
+     - ``rtl/uk_ni_tx_send.sv:412``: ``crc_head_load = 1'b1;`` to ``crc_head_load = 1'b0;``
      - ``unit:ni_tx``
      - killed
    * - M14
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:279``: ``prep_copy_q <= 1'b0;`` to ``prep_copy_q <= 1'b1;``
+     - ``rtl/uk_ni_tx_send.sv:238``: ``prep_copy_q <= 1'b0;`` to ``prep_copy_q <= 1'b1;``
      - ``unit:ni_tx``
      - survived, waived as equivalent (reason above)
    * - M15
      - ni_tx
-     - ``rtl/uk_ni_tx_send.sv:217``: ``resend_header.retransmit = 1'b1;`` to ``resend_header.retransmit = 1'b0;``
+     - ``rtl/uk_ni_tx_send.sv:176``: ``resend_header.retransmit = 1'b1;`` to ``resend_header.retransmit = 1'b0;``
      - ``unit:ni_tx``
      - killed
    * - M16
@@ -637,27 +637,27 @@ of this landing.
      - killed
    * - M26
      - ctrl
-     - ``rtl/uk_csr.sv:323``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
+     - ``rtl/uk_csr.sv:167``: ``assign read_ok       = access && !access_write_q && !access_error;`` to ``assign read_ok       = access || !access_write_q && !access_error;``
      - ``smoke:ctrl:test_register_header``
      - killed
    * - M27
      - ctrl
-     - ``rtl/uk_csr.sv:234``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
+     - ``rtl/uk_csr_decode.sv:69``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
      - ``smoke:ctrl:test_register_basics``
      - killed
    * - M28
      - ctrl
-     - ``rtl/uk_csr.sv:304``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
+     - ``rtl/uk_csr.sv:148``: ``if (access_reg_q == REG_NONE) begin`` to ``if (access_reg_q != REG_NONE) begin``
      - ``smoke:ctrl:test_register_basics``
      - killed
    * - M29
      - ctrl
-     - ``rtl/uk_csr.sv:312``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
+     - ``rtl/uk_csr.sv:156``: ``access_error = 1'b1;`` to ``access_error = 1'b0;``
      - ``smoke:ctrl:test_register_header``
      - killed
    * - M30
      - ctrl
-     - ``rtl/uk_csr.sv:294``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
+     - ``rtl/uk_csr.sv:138``: ``assign write_bits = apb_pwdata_i & strobe_mask;`` to ``assign write_bits = apb_pwdata_i | strobe_mask;``
      - ``smoke:ctrl:test_register_basics``
      - killed
    * - M31

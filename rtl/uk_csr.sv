@@ -1,6 +1,7 @@
 // APB4 register block with shadowed configuration, status and interrupt.
 module uk_csr
   import uk_pkg::*;
+  import uk_csr_pkg::*;
 #(
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
@@ -71,96 +72,7 @@ module uk_csr
     input uk_link_event_t [NumPorts-1:0] rx_csr_event_i
 );
 
-  // REGISTER MAP
-  localparam logic [DataWidth-1:0] IdValue = 32'h554B_4D31;
   localparam int unsigned NumIrqs = 9;
-  localparam int unsigned LabelIndexWidth = $clog2(NumLabels);
-  localparam int unsigned IndexWidth = (LogPorts > LabelIndexWidth) ? LogPorts : LabelIndexWidth;
-
-  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
-  localparam logic [ApbAddrWidth-1:0] AddrParam = 12'h004;
-  localparam logic [ApbAddrWidth-1:0] AddrWatchdogLimit = 12'h010;
-  localparam logic [ApbAddrWidth-1:0] AddrRetransTimeout = 12'h014;
-  localparam logic [ApbAddrWidth-1:0] AddrRetryLimit = 12'h018;
-  localparam logic [ApbAddrWidth-1:0] AddrFaultThreshold = 12'h01C;
-  localparam logic [ApbAddrWidth-1:0] AddrLeakPeriod = 12'h020;
-  localparam logic [ApbAddrWidth-1:0] AddrCfgCommit = 12'h024;
-  localparam logic [ApbAddrWidth-1:0] AddrPartCmd = 12'h030;
-  localparam logic [ApbAddrWidth-1:0] AddrPartStatus = 12'h034;
-  localparam logic [ApbAddrWidth-1:0] AddrPartTimeout = 12'h038;
-  localparam logic [ApbAddrWidth-1:0] AddrFaultCommit = 12'h040;
-  localparam logic [ApbAddrWidth-1:0] AddrStagemForce = 12'h044;
-  localparam logic [ApbAddrWidth-1:0] AddrStagemBoxFault = 12'h048;
-  localparam logic [ApbAddrWidth-1:0] AddrStage0BoxFault = 12'h04C;
-  localparam logic [ApbAddrWidth-1:0] AddrStagemEnable = 12'h050;
-  localparam logic [ApbAddrWidth-1:0] AddrStage0Bypass = 12'h054;
-  localparam logic [ApbAddrWidth-1:0] AddrStagemActive = 12'h058;
-  localparam logic [ApbAddrWidth-1:0] AddrStage0Active = 12'h05C;
-  localparam logic [ApbAddrWidth-1:0] AddrCriterionFail = 12'h060;
-  localparam logic [ApbAddrWidth-1:0] AddrFaultStatus = 12'h064;
-  localparam logic [ApbAddrWidth-1:0] AddrOverflowEvent = 12'h06C;
-  localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h070;
-  localparam logic [ApbAddrWidth-1:0] AddrIrqEnable = 12'h074;
-  localparam logic [ApbAddrWidth-1:0] AddrFirewallEvent = 12'h078;
-  localparam logic [ApbAddrWidth-1:0] AddrSwLabel = 12'h080;
-  localparam logic [ApbAddrWidth-1:0] AddrLabel = 12'h0A0;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkEventPortsLow = 12'h0D0;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkEventPortsHigh = 12'h0D4;
-  localparam logic [ApbAddrWidth-1:0] AddrPortFaultLow = 12'h0D8;
-  localparam logic [ApbAddrWidth-1:0] AddrPortFaultHigh = 12'h0DC;
-  localparam logic [ApbAddrWidth-1:0] AddrWatchdogLimitActive = 12'h0E0;
-  localparam logic [ApbAddrWidth-1:0] AddrRetransTimeoutActive = 12'h0E4;
-  localparam logic [ApbAddrWidth-1:0] AddrRetryLimitActive = 12'h0E8;
-  localparam logic [ApbAddrWidth-1:0] AddrFaultThresholdActive = 12'h0EC;
-  localparam logic [ApbAddrWidth-1:0] AddrLeakPeriodActive = 12'h0F0;
-  localparam logic [ApbAddrWidth-1:0] AddrPartMask = 12'h100;
-  localparam logic [ApbAddrWidth-1:0] AddrPartMaskActive = 12'h200;
-  localparam logic [ApbAddrWidth-1:0] AddrStatusCount = 12'h300;
-  localparam logic [ApbAddrWidth-1:0] AddrLinkEvent = 12'h500;
-
-  typedef enum logic [5:0] {
-    REG_NONE,
-    REG_ID,
-    REG_PARAM,
-    REG_WATCHDOG_LIMIT,
-    REG_RETRANS_TIMEOUT,
-    REG_RETRY_LIMIT,
-    REG_FAULT_THRESHOLD,
-    REG_LEAK_PERIOD,
-    REG_CFG_COMMIT,
-    REG_PART_CMD,
-    REG_PART_STATUS,
-    REG_PART_TIMEOUT,
-    REG_FAULT_COMMIT,
-    REG_STAGEM_FORCE,
-    REG_STAGEM_BOX_FAULT,
-    REG_STAGE0_BOX_FAULT,
-    REG_STAGEM_ENABLE,
-    REG_STAGE0_BYPASS,
-    REG_STAGEM_ACTIVE,
-    REG_STAGE0_ACTIVE,
-    REG_CRITERION_FAIL,
-    REG_FAULT_STATUS,
-    REG_OVERFLOW_EVENT,
-    REG_IRQ_STATUS,
-    REG_IRQ_ENABLE,
-    REG_FIREWALL_EVENT,
-    REG_SW_LABEL,
-    REG_LABEL,
-    REG_LINK_EVENT_PORTS_LOW,
-    REG_LINK_EVENT_PORTS_HIGH,
-    REG_PORT_FAULT_LOW,
-    REG_PORT_FAULT_HIGH,
-    REG_WATCHDOG_LIMIT_ACTIVE,
-    REG_RETRANS_TIMEOUT_ACTIVE,
-    REG_RETRY_LIMIT_ACTIVE,
-    REG_FAULT_THRESHOLD_ACTIVE,
-    REG_LEAK_PERIOD_ACTIVE,
-    REG_PART_MASK,
-    REG_PART_MASK_ACTIVE,
-    REG_STATUS_COUNT,
-    REG_LINK_EVENT
-  } uk_csr_reg_e;
 
   typedef enum logic [3:0] {
     IRQ_FIREWALL,
@@ -175,11 +87,6 @@ module uk_csr
   } uk_irq_e;
 
   // ADDRESS DECODE
-  // The address is decoded into flops in every selected cycle. APB holds PADDR over the
-  // setup and access phases, so the access phase reads a decode of its own address and
-  // PRDATA and PSLVERR come from flops only.
-  uk_csr_reg_e                       decode_reg;
-  logic        [      AddrWidth-1:0] decode_index;
   uk_csr_reg_e                       access_reg_q;
   logic        [     IndexWidth-1:0] access_index_q;
   logic                              access_write_q;
@@ -187,84 +94,21 @@ module uk_csr
   logic        [       LogPorts-1:0] port_index;
   logic        [LabelIndexWidth-1:0] label_index;
 
+  uk_csr_decode u_decode (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .apb_psel_i         (apb_psel_i),
+      .apb_pwrite_i       (apb_pwrite_i),
+      .apb_paddr_i        (apb_paddr_i),
+      .apb_privileged_i   (apb_pprot_i[0]),
+      .access_reg_o       (access_reg_q),
+      .access_index_o     (access_index_q),
+      .access_write_o     (access_write_q),
+      .access_privileged_o(access_privileged_q)
+  );
+
   assign port_index  = access_index_q[LogPorts-1:0];
   assign label_index = access_index_q[LabelIndexWidth-1:0];
-
-  always_comb begin
-    logic [ApbAddrWidth-1:0] word_addr;
-    word_addr    = {apb_paddr_i[ApbAddrWidth-1:2], 2'b00};
-    decode_index = AddrWidth'(apb_paddr_i[7:2]);
-    decode_reg   = REG_NONE;
-    case (word_addr)
-      AddrId:                   decode_reg = REG_ID;
-      AddrParam:                decode_reg = REG_PARAM;
-      AddrWatchdogLimit:        decode_reg = REG_WATCHDOG_LIMIT;
-      AddrRetransTimeout:       decode_reg = REG_RETRANS_TIMEOUT;
-      AddrRetryLimit:           decode_reg = REG_RETRY_LIMIT;
-      AddrFaultThreshold:       decode_reg = REG_FAULT_THRESHOLD;
-      AddrLeakPeriod:           decode_reg = REG_LEAK_PERIOD;
-      AddrCfgCommit:            decode_reg = REG_CFG_COMMIT;
-      AddrPartCmd:              decode_reg = REG_PART_CMD;
-      AddrPartStatus:           decode_reg = REG_PART_STATUS;
-      AddrPartTimeout:          decode_reg = REG_PART_TIMEOUT;
-      AddrFaultCommit:          decode_reg = REG_FAULT_COMMIT;
-      AddrStagemForce:          decode_reg = REG_STAGEM_FORCE;
-      AddrStagemBoxFault:       decode_reg = REG_STAGEM_BOX_FAULT;
-      AddrStage0BoxFault:       decode_reg = REG_STAGE0_BOX_FAULT;
-      AddrStagemEnable:         decode_reg = REG_STAGEM_ENABLE;
-      AddrStage0Bypass:         decode_reg = REG_STAGE0_BYPASS;
-      AddrStagemActive:         decode_reg = REG_STAGEM_ACTIVE;
-      AddrStage0Active:         decode_reg = REG_STAGE0_ACTIVE;
-      AddrCriterionFail:        decode_reg = REG_CRITERION_FAIL;
-      AddrFaultStatus:          decode_reg = REG_FAULT_STATUS;
-      AddrOverflowEvent:        decode_reg = REG_OVERFLOW_EVENT;
-      AddrIrqStatus:            decode_reg = REG_IRQ_STATUS;
-      AddrIrqEnable:            decode_reg = REG_IRQ_ENABLE;
-      AddrFirewallEvent:        decode_reg = REG_FIREWALL_EVENT;
-      AddrLinkEventPortsLow:    decode_reg = REG_LINK_EVENT_PORTS_LOW;
-      AddrLinkEventPortsHigh:   decode_reg = REG_LINK_EVENT_PORTS_HIGH;
-      AddrPortFaultLow:         decode_reg = REG_PORT_FAULT_LOW;
-      AddrPortFaultHigh:        decode_reg = REG_PORT_FAULT_HIGH;
-      AddrWatchdogLimitActive:  decode_reg = REG_WATCHDOG_LIMIT_ACTIVE;
-      AddrRetransTimeoutActive: decode_reg = REG_RETRANS_TIMEOUT_ACTIVE;
-      AddrRetryLimitActive:     decode_reg = REG_RETRY_LIMIT_ACTIVE;
-      AddrFaultThresholdActive: decode_reg = REG_FAULT_THRESHOLD_ACTIVE;
-      AddrLeakPeriodActive:     decode_reg = REG_LEAK_PERIOD_ACTIVE;
-      default: begin
-        if ((word_addr & 12'hFE0) == AddrSwLabel) begin
-          decode_reg = REG_SW_LABEL;
-        end else if ((word_addr & 12'hFE0) == AddrLabel) begin
-          decode_reg = REG_LABEL;
-        end else if (32'(decode_index) < NumPorts) begin
-          case (word_addr & 12'hF00)
-            AddrPartMask:       decode_reg = REG_PART_MASK;
-            AddrPartMaskActive: decode_reg = REG_PART_MASK_ACTIVE;
-            AddrStatusCount:    decode_reg = REG_STATUS_COUNT;
-            AddrLinkEvent:      decode_reg = REG_LINK_EVENT;
-            default:            decode_reg = REG_NONE;
-          endcase
-        end
-      end
-    endcase
-    // Byte addresses that are not word aligned are unmapped.
-    if (apb_paddr_i[1:0] != 2'b00) begin
-      decode_reg = REG_NONE;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      access_reg_q        <= REG_NONE;
-      access_index_q      <= '0;
-      access_write_q      <= 1'b0;
-      access_privileged_q <= 1'b0;
-    end else if (apb_psel_i) begin
-      access_reg_q        <= decode_reg;
-      access_index_q      <= decode_index[IndexWidth-1:0];
-      access_write_q      <= apb_pwrite_i;
-      access_privileged_q <= apb_pprot_i[0];
-    end
-  end
 
   // ACCESS PHASE
   logic access;

@@ -1,5 +1,6 @@
 rtl/uk_pkg.sv
 rtl/uk_ni_tx_pkg.sv
+rtl/uk_csr_pkg.sv
 rtl/uk_reset_sync.sv
 rtl/uk_fifo.sv
 rtl/uk_rr_arb.sv
@@ -14,6 +15,7 @@ rtl/uk_ni_tx_path.sv
 rtl/uk_ni_tx_purge.sv
 rtl/uk_ni_tx_ingress.sv
 rtl/uk_ni_tx_slots.sv
+rtl/uk_ni_tx_buffer.sv
 rtl/uk_ni_tx_send.sv
 rtl/uk_ni_tx_link.sv
 rtl/uk_ni_tx_mcast.sv
@@ -29,5 +31,6 @@ rtl/uk_part_ctl_token.sv
 rtl/uk_part_ctl.sv
 rtl/uk_csr_event_record.sv
 rtl/uk_csr_port_status.sv
+rtl/uk_csr_decode.sv
 rtl/uk_csr.sv
 rtl/uk_min.sv

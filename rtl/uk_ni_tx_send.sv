@@ -90,7 +90,6 @@ module uk_ni_tx_send
 );
 
   localparam int unsigned WordWidth = $clog2(MaxPayloadBeats);
-  localparam int unsigned SyndromeWidth = EccWidth - 1;
   localparam logic DataVc = 1'(VcData);
 
   typedef enum logic [2:0] {
@@ -107,21 +106,15 @@ module uk_ni_tx_send
   uk_send_state_e state_d;
   logic [SlotWidth-1:0] slot_q;
   logic [BeatCountWidth-1:0] word_count_q;  // payload words sent in this worm
-  logic [BeatCountWidth-1:0] issue_count_q;  // buffer words read in this resend
   logic [BeatCountWidth-1:0] length_q;
   logic [CrcWidth-1:0] crc_q;
   logic mcast_q;  // worm is a multicast tree or its store
   logic copy_q;  // buffer worm is a multicast copy
 
-  logic ram_valid_q;
-  logic [1:0] decode_count_q;
-  logic [1:0][DataWidth:0] decode_q;  // {fail, data}, head at 0
+  logic decode_valid;
   logic decode_fail;
   logic [DataWidth-1:0] decode_data;
   logic buffer_head_grant;
-  logic ram_write_enable_q;
-  logic [RamAddrWidth-1:0] ram_write_addr_q;
-  logic [RamWidth-1:0] ram_write_data_q;
 
   logic prep_valid_q;
   logic prep_copy_q;
@@ -157,43 +150,9 @@ module uk_ni_tx_send
   logic [DataWidth-1:0] crc_head_word;
 
   logic ram_write_enable;
-  logic [RamAddrWidth-1:0] ram_write_addr;
-  logic [RamWidth-1:0] ram_write_data;
-  logic ram_read_enable;
   logic ram_read_first;
-  logic [RamAddrWidth-1:0] ram_read_addr;
-  logic [RamWidth-1:0] ram_read_data;
-  logic decode_load;
   logic decode_consume;
   logic resend_abort;
-  logic [DataWidth-1:0] corrected_data;
-  logic corrected_fail;
-
-  // SECDED CORRECTION
-  // Syndrome columns come from the encoder, so the two cannot disagree.
-  function automatic logic [DataWidth:0] secded_correct(input logic [RamWidth-1:0] word);
-    logic [DataWidth-1:0] data;
-    logic [SyndromeWidth-1:0] syndrome;
-    logic overall;
-    logic data_hit;
-    logic fail;
-    data = word[DataWidth-1:0];
-    syndrome = SyndromeWidth'(secded_encode(data)) ^ word[DataWidth+:SyndromeWidth];
-    overall = ^word;
-    data_hit = 1'b0;
-    for (int bit_index = 0; bit_index < DataWidth; bit_index++) begin
-      if (syndrome == SyndromeWidth'(secded_encode(DataWidth'(1) << bit_index))) begin
-        data[bit_index] = ~data[bit_index];
-        data_hit = 1'b1;
-      end
-    end
-    if (!overall) begin
-      fail = (syndrome != '0);
-    end else begin
-      fail = !data_hit && ((syndrome & (syndrome - 1'b1)) != '0);
-    end
-    return {fail, data};
-  endfunction
 
   // HEADERS
   always_comb begin
@@ -520,7 +479,7 @@ module uk_ni_tx_send
 
       SEND_RESEND: begin
         payload_word = decode_data;
-        if (decode_count_q != '0) begin
+        if (decode_valid) begin
           flit_valid_o = 1'b1;
           if (decode_fail) begin
             flit_o = make_flit(DataVc, 1'b0, 1'b1, 1'b1, '0);
@@ -619,101 +578,28 @@ module uk_ni_tx_send
   end
 
   // RETRANSMISSION BUFFER
-  // A slot holds 16 words at {slot, word}. Port A writes a cycle after the word is sent.
-  // Port B reads word 0 while a resend or copy waits for the link, and then runs ahead of the
-  // link into a two-word buffer. Neither port depends on the link grant of the same cycle.
   assign buffer_slot = copy_pick ? mcast_slot_i : resend_slot_i;
   assign ram_write_enable = ((state_q == SEND_NEW) || (state_q == SEND_STORE)) && payload_send;
-  assign ram_write_addr = {slot_q, word_count_q[WordWidth-1:0]};
-  assign ram_write_data = {secded_encode(beat_i.data), beat_i.data};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ram_write_enable_q <= 1'b0;
-    end else begin
-      ram_write_enable_q <= ram_write_enable;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ram_write_enable) begin
-      ram_write_addr_q <= ram_write_addr;
-      ram_write_data_q <= ram_write_data;
-    end
-  end
-
   assign ram_read_first = (state_q == SEND_IDLE) && (resend_pick || copy_pick) && prep_available_q;
-  assign decode_fail = decode_q[0][DataWidth];
-  assign decode_data = decode_q[0][DataWidth-1:0];
-  assign decode_consume = (state_q == SEND_RESEND) && (decode_count_q != '0) && flit_grant_i;
-  assign decode_load = ram_valid_q && (decode_count_q != 2'd2);
-  assign ram_read_enable = ram_read_first ||
-                           ((state_q == SEND_RESEND) && (issue_count_q < length_q) &&
-                            ((2'(ram_valid_q) + decode_count_q) != 2'd3));
-  assign ram_read_addr = ram_read_first ? {buffer_slot, WordWidth'(0)} :
-                                          {slot_q, issue_count_q[WordWidth-1:0]};
+  assign decode_consume = (state_q == SEND_RESEND) && decode_valid && flit_grant_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_count_q <= '0;
-      ram_valid_q <= 1'b0;
-      decode_count_q <= '0;
-    end else begin
-      if (buffer_head_grant) begin
-        issue_count_q <= BeatCountWidth'(1);
-      end else if ((state_q == SEND_RESEND) && ram_read_enable) begin
-        issue_count_q <= issue_count_q + 1'b1;
-      end
-
-      // The read of word 0 counts only when the head has gone
-      if (resend_abort) begin
-        ram_valid_q <= 1'b0;
-      end else if (buffer_head_grant || ((state_q == SEND_RESEND) && ram_read_enable)) begin
-        ram_valid_q <= 1'b1;
-      end else if (decode_load) begin
-        ram_valid_q <= 1'b0;
-      end
-
-      if (resend_abort) begin
-        decode_count_q <= '0;
-      end else if (decode_load && !decode_consume) begin
-        decode_count_q <= decode_count_q + 1'b1;
-      end else if (decode_consume && !decode_load) begin
-        decode_count_q <= decode_count_q - 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (decode_consume) begin
-      decode_q[0] <= (decode_load && (decode_count_q == 2'd1)) ?
-                     {corrected_fail, corrected_data} : decode_q[1];
-      if (decode_load && (decode_count_q == 2'd2)) begin
-        decode_q[1] <= {corrected_fail, corrected_data};
-      end
-    end else if (decode_load) begin
-      if (decode_count_q == '0) begin
-        decode_q[0] <= {corrected_fail, corrected_data};
-      end else begin
-        decode_q[1] <= {corrected_fail, corrected_data};
-      end
-    end
-  end
-
-  assign {corrected_fail, corrected_data} = secded_correct(ram_read_data);
-
-  uk_ram_2p #(
-      .Words    (RamWords),
-      .Width    (RamWidth),
-      .AddrWidth(RamAddrWidth)
-  ) u_buffer (
+  uk_ni_tx_buffer u_buffer (
       .clk_i         (clk_i),
-      .write_enable_i(ram_write_enable_q),
-      .write_addr_i  (ram_write_addr_q),
-      .write_data_i  (ram_write_data_q),
-      .read_enable_i (ram_read_enable),
-      .read_addr_i   (ram_read_addr),
-      .read_data_o   (ram_read_data)
+      .rst_ni        (rst_ni),
+      .slot_i        (slot_q),
+      .write_enable_i(ram_write_enable),
+      .write_word_i  (word_count_q[WordWidth-1:0]),
+      .write_data_i  (beat_i.data),
+      .first_read_i  (ram_read_first),
+      .first_slot_i  (buffer_slot),
+      .start_i       (buffer_head_grant),
+      .active_i      (state_q == SEND_RESEND),
+      .length_i      (length_q),
+      .abort_i       (resend_abort),
+      .word_pop_i    (decode_consume),
+      .word_valid_o  (decode_valid),
+      .word_fail_o   (decode_fail),
+      .word_data_o   (decode_data)
   );
 
 endmodule

@@ -40,9 +40,9 @@ BOX = ["rtl/uk_pkg.sv", "rtl/uk_fifo.sv", "rtl/uk_rr_arb.sv", "rtl/uk_box_in.sv"
        "dv/sva/uk_box_inv_chk.sv", "dv/sva/uk_box_cov.sv"]
 NI_TX = ["rtl/uk_pkg.sv", "rtl/uk_ni_tx_pkg.sv", "rtl/uk_fifo.sv", "rtl/uk_ram_2p.sv",
          "rtl/uk_rr_arb.sv", "rtl/uk_ni_tx_ingress.sv", "rtl/uk_ni_tx_path.sv",
-         "rtl/uk_ni_tx_purge.sv", "rtl/uk_ni_tx_slots.sv", "rtl/uk_ni_tx_send.sv", "rtl/uk_ni_tx_link.sv",
-         "rtl/uk_ni_tx_mcast.sv", "rtl/uk_ni_tx.sv", "dv/sva/uk_ni_tx_chk.sv",
-         "dv/sva/uk_ni_tx_cov.sv"]
+         "rtl/uk_ni_tx_purge.sv", "rtl/uk_ni_tx_slots.sv", "rtl/uk_ni_tx_buffer.sv",
+         "rtl/uk_ni_tx_send.sv", "rtl/uk_ni_tx_link.sv", "rtl/uk_ni_tx_mcast.sv", "rtl/uk_ni_tx.sv",
+         "dv/sva/uk_ni_tx_chk.sv", "dv/sva/uk_ni_tx_cov.sv"]
 FAULT_MGR = ["rtl/uk_fault_mgr_count.sv", "rtl/uk_fault_mgr_pick.sv",
              "rtl/uk_fault_mgr_table.sv", "rtl/uk_fault_mgr_criterion.sv",
              "rtl/uk_fault_mgr.sv", "dv/sva/uk_fault_mgr_chk.sv", "dv/sva/uk_fault_mgr_cov.sv"]
@@ -85,8 +85,9 @@ BENCHES = {
         hierarchical=True, control="dv/unit/fabric_smoke/uk_fabric_smoke.vlt"),
     "ctrl_smoke": bench(
         "ctrl_smoke",
-        ["rtl/uk_pkg.sv", "rtl/uk_csr_event_record.sv", "rtl/uk_csr_port_status.sv",
-         "rtl/uk_csr.sv"] + FAULT_MGR + PART_CTL
+        ["rtl/uk_pkg.sv", "rtl/uk_csr_pkg.sv", "rtl/uk_csr_event_record.sv",
+         "rtl/uk_csr_port_status.sv", "rtl/uk_csr_decode.sv", "rtl/uk_csr.sv"]
+        + FAULT_MGR + PART_CTL
         + ["dv/sva/uk_csr_chk.sv", "dv/unit/ctrl_smoke/uk_ctrl_smoke_top.sv"],
         "uk_ctrl_smoke_top", [("ctrl_smoke", "test_ctrl_smoke", {}, SEEDED)],
         CHECKS + ["-Wno-UNUSEDPARAM"], PORTS, {"UK_NUM_PORTS": "64"}),

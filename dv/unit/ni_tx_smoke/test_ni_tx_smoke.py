@@ -881,7 +881,7 @@ async def link_resync(dut):
 
 
 def buffer_word(dut, slot, word):
-    return dut.u_send.u_buffer.storage_q[slot * 16 + word]
+    return dut.u_send.u_buffer.u_ram.storage_q[slot * 16 + word]
 
 
 @cocotb.test()
