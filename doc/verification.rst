@@ -642,7 +642,7 @@ of this landing.
      - killed
    * - M27
      - ctrl
-     - ``rtl/uk_csr_decode.sv:69``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
+     - ``rtl/uk_csr_decode.sv:70``: ``if ((word_addr & 12'hFE0) == AddrSwLabel) begin`` to ``if ((word_addr & 12'hFE0) != AddrSwLabel) begin``
      - ``smoke:ctrl:test_register_basics``
      - killed
    * - M28

@@ -168,7 +168,7 @@ module uk_csr
 
   function automatic logic is_read_only(input uk_csr_reg_e register);
     case (register)
-      REG_ID, REG_PARAM, REG_PART_STATUS, REG_STAGEM_ENABLE, REG_STAGE0_BYPASS,
+      REG_ID, REG_PARAM, REG_VERSION, REG_PART_STATUS, REG_STAGEM_ENABLE, REG_STAGE0_BYPASS,
       REG_STAGEM_ACTIVE, REG_STAGE0_ACTIVE, REG_CRITERION_FAIL, REG_FAULT_STATUS,
       REG_OVERFLOW_EVENT, REG_FIREWALL_EVENT, REG_LABEL, REG_LINK_EVENT_PORTS_LOW,
       REG_LINK_EVENT_PORTS_HIGH, REG_PORT_FAULT_LOW, REG_PORT_FAULT_HIGH,
@@ -531,6 +531,10 @@ module uk_csr
           apb_prdata_o[7:0]   = 8'(NumPorts);
           apb_prdata_o[11:8]  = 4'(NumLabels);
           apb_prdata_o[15:12] = 4'(LogPorts);
+        end
+        REG_VERSION: begin
+          apb_prdata_o[15:8] = VersionMajor;
+          apb_prdata_o[7:0]  = VersionMinor;
         end
         REG_WATCHDOG_LIMIT:         apb_prdata_o = 32'(cfg_shadow_q.watchdog_limit);
         REG_RETRANS_TIMEOUT:        apb_prdata_o = 32'(cfg_shadow_q.retrans_timeout);

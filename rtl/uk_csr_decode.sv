@@ -33,6 +33,7 @@ module uk_csr_decode
     case (word_addr)
       AddrId:                   decode_reg = REG_ID;
       AddrParam:                decode_reg = REG_PARAM;
+      AddrVersion:              decode_reg = REG_VERSION;
       AddrWatchdogLimit:        decode_reg = REG_WATCHDOG_LIMIT;
       AddrRetransTimeout:       decode_reg = REG_RETRANS_TIMEOUT;
       AddrRetryLimit:           decode_reg = REG_RETRY_LIMIT;

@@ -2,6 +2,8 @@
 package uk_csr_pkg;
 
   localparam logic [uk_pkg::DataWidth-1:0] IdValue = 32'h554B_4D31;
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
 
   // INDEXED REGISTERS
   localparam int unsigned PortIndexWidth = $clog2(uk_pkg::NumPorts);
@@ -12,6 +14,7 @@ package uk_csr_pkg;
   // ADDRESSES
   localparam logic [uk_pkg::ApbAddrWidth-1:0] AddrId = 12'h000;
   localparam logic [uk_pkg::ApbAddrWidth-1:0] AddrParam = 12'h004;
+  localparam logic [uk_pkg::ApbAddrWidth-1:0] AddrVersion = 12'h008;
   localparam logic [uk_pkg::ApbAddrWidth-1:0] AddrWatchdogLimit = 12'h010;
   localparam logic [uk_pkg::ApbAddrWidth-1:0] AddrRetransTimeout = 12'h014;
   localparam logic [uk_pkg::ApbAddrWidth-1:0] AddrRetryLimit = 12'h018;
@@ -55,6 +58,7 @@ package uk_csr_pkg;
     REG_NONE,
     REG_ID,
     REG_PARAM,
+    REG_VERSION,
     REG_WATCHDOG_LIMIT,
     REG_RETRANS_TIMEOUT,
     REG_RETRY_LIMIT,

@@ -41,6 +41,9 @@ CYCLE_LIMIT = 200_000
 # REGISTER MAP
 ID = 0x000
 PARAM = 0x004
+VERSION = 0x008
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
 WATCHDOG_LIMIT = 0x010
 RETRANS_TIMEOUT = 0x014
 RETRY_LIMIT = 0x018
@@ -420,6 +423,7 @@ async def test_register_basics(dut):
     await bench.start()
     assert await bench.read(ID) == 0x554B4D31
     assert await bench.read(PARAM) == NUM_PORTS | (NUM_LABELS << 8) | (LOG_PORTS << 12)
+    assert await bench.read(VERSION) == (VERSION_MAJOR << 8) | VERSION_MINOR
     for addr, (reset, _) in RW_RESET.items():
         assert await bench.read(addr) == reset, f"reset value of {addr:#05x}"
     for port in range(NUM_PORTS):
@@ -465,7 +469,7 @@ async def test_register_basics(dut):
     assert await bench.read(PART_MASK + 4) == 0x3F
 
     # PSLVERR
-    for addr in (0x008, 0x028, 0x0C0, 0x0FC, 0x102, 0x400 - 4, 0xFFC):
+    for addr in (0x00C, 0x028, 0x0C0, 0x0FC, 0x102, 0x400 - 4, 0xFFC):
         if 0x300 <= addr < 0x300 + 4 * NUM_PORTS:
             continue
         _, error = await bench.access(addr, False)
@@ -473,14 +477,16 @@ async def test_register_basics(dut):
     if NUM_PORTS < 64:
         _, error = await bench.access(PART_MASK + 4 * NUM_PORTS, False)
         assert error
-    for addr in [ID, PARAM, PART_STATUS, STAGEM_ENABLE, CRITERION_FAIL, LABEL, FIREWALL_EVENT,
-                 OVERFLOW_EVENT, PART_MASK_ACTIVE, STATUS_COUNT, LINK_EVENT_PORTS_LO,
-                 LINK_EVENT_PORTS_HI, PORT_FAULT_LO, PORT_FAULT_HI] + CFG_ACTIVE:
+    for addr in [ID, PARAM, VERSION, PART_STATUS, STAGEM_ENABLE, CRITERION_FAIL, LABEL,
+                 FIREWALL_EVENT, OVERFLOW_EVENT, PART_MASK_ACTIVE, STATUS_COUNT,
+                 LINK_EVENT_PORTS_LO, LINK_EVENT_PORTS_HI, PORT_FAULT_LO, PORT_FAULT_HI] + CFG_ACTIVE:
         _, error = await bench.access(addr, True, 0)
         assert error, f"write to read-only {addr:#05x}"
     _, error = await bench.access(WATCHDOG_LIMIT, True, 77, privileged=False)
     assert error
     assert await bench.read(WATCHDOG_LIMIT) == 0xAB34
+    assert await bench.read(ID) == 0x554B4D31
+    assert await bench.read(VERSION) == (VERSION_MAJOR << 8) | VERSION_MINOR
     # Write-only registers read as zero without an error
     assert await bench.read(CFG_COMMIT) == 0
     assert await bench.read(PART_CMD) == 0
