@@ -16,7 +16,8 @@ Structure
    ``uk_ni_tx_ingress``, "AXI4-Stream handshake, slot reservation, 17th-beat cut-off, three-entry beat queue"
    ``uk_ni_tx_path``, "primary or secondary path of one pair against labels, purged links, enables and bypasses"
    ``uk_ni_tx_purge``, "purged links folded into two path flags per port and direction"
-   ``uk_ni_tx_send``, "data VC sender, new worms, resends and copies, CRC-32, SECDED"
+   ``uk_ni_tx_send``, "data VC sender, new worms, resends and copies, CRC-32"
+   ``uk_ni_tx_buffer``, "retransmission buffer, its write pipeline, resend read pointers, two-word decode buffer, SECDED"
    ``uk_ni_tx_slots``, "four slots, age order, timers, retries, unicast sequence numbers, status reports"
    ``uk_ni_tx_mcast``, "multicast number, member scan, pending members, copies, token"
    ``uk_ni_tx_link``, "acknowledgment queue, credit counters, watchdog, link arbitration, output flop"
