@@ -1,27 +1,33 @@
 [tasks]
 credits
 delivery
+contract
 reach
 
 [options]
 credits: mode prove
 delivery: mode prove
 delivery: depth 5
+contract: mode prove
+contract: depth 5
 reach: mode cover
 reach: depth 11
 
 [engines]
 credits: abc pdr
 delivery: smtbmc yices
+contract: smtbmc yices
 reach: smtbmc yices
 
 [script]
-credits: read_slang -DUK_NUM_PORTS=8 -G CheckDelivery=0 -G CheckShadow=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
-delivery: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
-reach: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 -G CheckShadow=0 --top uk_box_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_box_watch.sv uk_box_formal.sv
+credits: read_slang -DUK_NUM_PORTS=8 -G CheckDelivery=0 -G CheckShadow=0 -G CheckContract=0 --top uk_box_formal -f uk_box_rtl.f uk_box_watch.sv uk_box_contract.sv uk_box_formal.sv
+delivery: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 -G CheckContract=0 --top uk_box_formal -f uk_box_rtl.f uk_box_watch.sv uk_box_contract.sv uk_box_formal.sv
+contract: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 -G CheckDelivery=0 -G FreeInputs=1 --top uk_box_formal -f uk_box_rtl.f uk_box_watch.sv uk_box_contract.sv uk_box_formal.sv
+reach: read_slang -DUK_NUM_PORTS=8 -G CheckCredits=0 -G CheckShadow=0 -G CheckContract=0 --top uk_box_formal -f uk_box_rtl.f uk_box_watch.sv uk_box_contract.sv uk_box_formal.sv
 prep -top uk_box_formal
 
 [files]
+uk_box_rtl.f
 ../../rtl/uk_pkg.sv
 ../../rtl/uk_fifo.sv
 ../../rtl/uk_rr_arb.sv
@@ -29,4 +35,5 @@ prep -top uk_box_formal
 ../../rtl/uk_box_out.sv
 ../../rtl/uk_box.sv
 ../sva/uk_box_watch.sv
+uk_box_contract.sv
 uk_box_formal.sv

@@ -5,24 +5,27 @@ module uk_box_formal
     parameter bit CheckCredits = 1'b1,
     parameter bit CheckDelivery = 1'b1,
     parameter bit CheckShadow = 1'b1,
+    parameter bit CheckContract = 1'b1,
+    parameter bit FreeInputs = 1'b0,
     localparam int unsigned NumSides = 2,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
-    input logic                                    clk_i,
-    input logic     [StageWidth-1:0]               stage_i,
-    input logic     [ AddrWidth-1:0]               box_index_i,
-    input uk_flit_t [  NumSides-1:0]               in_flit_i,
-    input logic                                    forced_i,
-    input logic     [  NumSides-1:0]               in_dead_i,
-    input logic     [  NumSides-1:0]               out_dead_i,
-    input logic     [  NumSides-1:0][  NumVcs-1:0] out_hold_i,
-    input logic     [  NumSides-1:0]               out_resync_i,
-    input logic     [TimerWidth-1:0]               watchdog_limit_i,
-    input logic     [  NumSides-1:0][GenWidth-1:0] in_gen_i,
-    input logic     [  NumSides-1:0][  NumVcs-1:0] rx_pop_i,          // downstream FIFO pops
-    input logic     [  NumSides-1:0][  NumVcs-1:0] rx_blocked_i,
-    input logic     [  NumSides-1:0][  NumVcs-1:0] pick_i
+    input logic                                        clk_i,
+    input logic         [StageWidth-1:0]               stage_i,
+    input logic         [ AddrWidth-1:0]               box_index_i,
+    input uk_flit_t     [  NumSides-1:0]               in_flit_i,
+    input logic                                        forced_i,
+    input logic         [  NumSides-1:0]               in_dead_i,
+    input logic         [  NumSides-1:0]               out_dead_i,
+    input logic         [  NumSides-1:0][  NumVcs-1:0] out_hold_i,
+    input logic         [  NumSides-1:0]               out_resync_i,
+    input logic         [TimerWidth-1:0]               watchdog_limit_i,
+    input logic         [  NumSides-1:0][GenWidth-1:0] in_gen_i,
+    input logic         [  NumSides-1:0][  NumVcs-1:0] rx_pop_i,          // downstream FIFO pops
+    input logic         [  NumSides-1:0][  NumVcs-1:0] rx_blocked_i,
+    input logic         [  NumSides-1:0][  NumVcs-1:0] pick_i,
+    input uk_link_rsp_t [  NumSides-1:0]               out_rsp_free_i     // with free inputs
 );
 
   function automatic int unsigned depth_of(input int unsigned vc);
@@ -78,6 +81,29 @@ module uk_box_formal
       .out_credits_home_o(out_credits_home),
       .in_mcast_present_o(in_mcast_present),
       .in_stale_o        (in_stale),
+      .in_fifo_count_o   (in_fifo_count),
+      .out_credit_count_o(out_credit_count)
+  );
+
+  // CONTRACT
+  // Proved with free inputs (FreeInputs), where only the firewall bit keeps its rule.
+  uk_box_contract #(
+      .Assume     (1'b0),
+      .CheckCounts(CheckContract),
+      .CheckSource(CheckContract)
+  ) u_contract (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .stage_i           (stage_i),
+      .in_flit_i         (in_flit_i),
+      .in_rsp_o          (in_rsp),
+      .out_flit_o        (out_flit),
+      .out_rsp_i         (out_rsp),
+      .forced_i          (forced_i),
+      .in_dead_i         (in_dead_i),
+      .out_resync_i      (out_resync_i),
+      .out_worm_open_o   (out_worm_open),
+      .out_credits_home_o(out_credits_home),
       .in_fifo_count_o   (in_fifo_count),
       .out_credit_count_o(out_credit_count)
   );
@@ -216,11 +242,11 @@ module uk_box_formal
 
   always_comb begin
     for (int unsigned side = 0; side < NumSides; side++) begin
-      if (init_q || sender_revive_q[side]) begin
+      if (!FreeInputs && (init_q || sender_revive_q[side])) begin
         assume (!in_flit_i[side].valid);
       end
       for (int unsigned vc = 0; vc < NumVcs; vc++) begin
-        if (sender_live[side] && sender_send[side][vc]) begin
+        if (!FreeInputs && sender_live[side] && sender_send[side][vc]) begin
           assume (sender_count_q[side][vc] != '0);
         end
       end
@@ -245,6 +271,9 @@ module uk_box_formal
         out_rsp[side].credit[vc] = rx_credit_q[side][vc] && !out_dead_i[side] && !rx_dead_q[side];
         out_rsp[side].empty[vc] = (rx_count_q[side][vc] == '0) || out_dead_i[side];
         out_rsp[side].blocked[vc] = rx_blocked_i[side][vc] && !out_dead_i[side];
+        if (FreeInputs) begin
+          out_rsp[side] = out_rsp_free_i[side];
+        end
       end
     end
   end
@@ -302,10 +331,10 @@ module uk_box_formal
 
   always_comb begin
     for (int unsigned side = 0; side < NumSides; side++) begin
-      if (!init_q && out_revive_q[side]) begin
+      if (!FreeInputs && !init_q && out_revive_q[side]) begin
         assume (out_resync_i[side]);
       end
-      if (!init_q && out_resync_q[side] && !out_resync_i[side]) begin
+      if (!FreeInputs && !init_q && out_resync_q[side] && !out_resync_i[side]) begin
         assume (rx_quiet_q[side] && rx_quiet_qq[side]);
       end
     end
@@ -402,6 +431,7 @@ module uk_box_formal
   localparam int unsigned EntryHeadBit = DataWidth + 2;
   localparam int unsigned EntryRouteLow = DataWidth + 3;
   localparam int unsigned EntryDropBit = DataWidth + 6;
+  localparam int unsigned SourceLow = 18;  // header.source in the data word
 
   typedef struct packed {
     logic       head;
@@ -585,6 +615,16 @@ module uk_box_formal
                   !cur_entry[slot].head && !cur_entry[slot].drop &&
                   cur_entry[slot].route[out_side] && !u_watch.watch_exempt_q[out_side]) begin
                 assert (u_box.held[side][vc][out_side]);
+              end
+            end
+          end
+
+          // Source bit of every queued head that goes on, for the contract's source rule
+          if (stage_i != '0 && stage_i < StageWidth'(LogPorts)) begin
+            for (int unsigned slot = 0; slot < QueueSlots; slot++) begin
+              if (lag_valid[slot] && lag_entry[slot].head && !lag_entry[slot].drop) begin
+                assert (u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[lag_slot[slot]][SourceLow+stage_i] ==
+                        1'(side));
               end
             end
           end

@@ -1,9 +1,15 @@
 [tasks]
+links
+switch
 bmc
 order
 reach
 
 [options]
+links: mode prove
+links: depth 4
+switch: mode cover
+switch: depth 10
 bmc: mode bmc
 bmc: depth 7
 order: mode bmc
@@ -12,17 +18,27 @@ reach: mode cover
 reach: depth 8
 
 [engines]
+links: smtbmc yices
+switch: smtbmc yices
 bmc: abc bmc3
 order: abc bmc3
 reach: smtbmc yices
 
+# Tasks links and switch replace every box by uk_box_abstract.sv, whose outputs are free
+# black boxes (uk_free) cut to free values and bound by the box contract.
 [script]
-bmc: read_slang -DUK_NUM_PORTS=8 --top uk_fabric_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_fabric_switch.sv uk_fabric_status.sv uk_fabric.sv uk_fabric_formal.sv
-order: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 -G CheckLinks=0 --top uk_fabric_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_fabric_switch.sv uk_fabric_status.sv uk_fabric.sv uk_fabric_formal.sv
-reach: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 --top uk_fabric_formal uk_pkg.sv uk_fifo.sv uk_rr_arb.sv uk_box_in.sv uk_box_out.sv uk_box.sv uk_fabric_switch.sv uk_fabric_status.sv uk_fabric.sv uk_fabric_formal.sv
+links: read_slang -DUK_NUM_PORTS=8 -G CheckPair=0 -G FreeSwitch=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
+switch: read_slang -DUK_NUM_PORTS=8 -G CheckPair=0 -G FreeSwitch=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
+links: cutpoint -blackbox
+switch: cutpoint -blackbox
+bmc: read_slang -DUK_NUM_PORTS=8 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
+order: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 -G CheckLinks=0 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
+reach: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
 prep -top uk_fabric_formal
 
 [files]
+uk_box_rtl.f
+uk_fabric_rtl.f
 ../../rtl/uk_pkg.sv
 ../../rtl/uk_fifo.sv
 ../../rtl/uk_rr_arb.sv
@@ -32,4 +48,7 @@ prep -top uk_fabric_formal
 ../../rtl/uk_fabric_switch.sv
 ../../rtl/uk_fabric_status.sv
 ../../rtl/uk_fabric.sv
+uk_free.sv
+uk_box_contract.sv
+uk_box_abstract.sv
 uk_fabric_formal.sv

@@ -4,6 +4,8 @@ module uk_fabric_formal
 #(
     parameter bit FreeDeadMarks = 1'b1,
     parameter bit CheckLinks = 1'b1,
+    parameter bit CheckPair = 1'b1,
+    parameter bit FreeSwitch = 1'b0,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned StageM = LogPorts,
@@ -105,14 +107,17 @@ module uk_fabric_formal
   );
 
   // CONFIGURATION
-  // Partitions, stage-m enables and stage-0 bypasses are set at reset and held, so no
-  // switch sequence runs. Dead marks are free at every level that has them.
+  // Partitions are set at reset and held. Stage-m enables, stage-m faults and stage-0
+  // bypasses are held too, unless FreeSwitch leaves them free in every cycle so that the
+  // switch sequences run. Dead marks are free at every level that has them.
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
       assume (part_fabric_forced_i == $past(part_fabric_forced_i));
-      assume (fault_fabric_stagem_enable_i == $past(fault_fabric_stagem_enable_i));
-      assume (fault_fabric_stage0_bypass_i == $past(fault_fabric_stage0_bypass_i));
-      assume (fault_fabric_stagem_fault_i == $past(fault_fabric_stagem_fault_i));
+      if (!FreeSwitch) begin
+        assume (fault_fabric_stagem_enable_i == $past(fault_fabric_stagem_enable_i));
+        assume (fault_fabric_stage0_bypass_i == $past(fault_fabric_stage0_bypass_i));
+        assume (fault_fabric_stagem_fault_i == $past(fault_fabric_stagem_fault_i));
+      end
       assume (watch_first_i == $past(watch_first_i));
       assume (watch_second_i == $past(watch_second_i));
       assume (watch_port_i == $past(watch_port_i));
@@ -336,6 +341,51 @@ module uk_fabric_formal
     end
   end
 
+  // SWITCH SEQUENCER STATE
+  // Outputs of each sequencer state, so the link properties become inductive with the
+  // enables free.
+  function automatic logic switch_consistent(
+      input logic [2:0] state, input logic init_done, input logic in_path, input logic connect,
+      input logic [NumVcs-1:0] hold, input logic resync, input logic [1:0] abort);
+    if (!init_done) begin
+      return state == 3'd0 && connect && hold == '0 && !resync && abort == '0;
+    end
+    case (state)
+      3'd0: return connect && hold == '0 && !resync && abort == '0;
+      3'd1: return connect && hold == 2'b01 && !resync && abort == '0;
+      3'd2: return connect && hold == 2'b11 && !resync && abort == '0;
+      3'd3: return !connect && hold == 2'b11 && resync && abort == '0;
+      3'd4: return connect && hold == 2'b11 && resync && abort == '0;
+      3'd5: return !connect && !in_path && hold == 2'b11 && resync;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  for (genvar box = 0; box < NumBoxes; box++) begin : g_switch_state
+    always_comb begin
+      if (!init_q) begin
+        assert (switch_consistent(
+            u_fabric.g_stagem[box].u_switch.state_q,
+            u_fabric.g_stagem[box].u_switch.init_done_q,
+            u_fabric.g_stagem[box].u_switch.in_path_q,
+            u_fabric.g_stagem[box].u_switch.connect_q,
+            u_fabric.g_stagem[box].u_switch.hold_q,
+            u_fabric.g_stagem[box].u_switch.resync_q,
+            u_fabric.g_stagem[box].u_switch.abort_q
+        ));
+        assert (switch_consistent(
+            u_fabric.g_stage0[box].u_switch.state_q,
+            u_fabric.g_stage0[box].u_switch.init_done_q,
+            u_fabric.g_stage0[box].u_switch.in_path_q,
+            u_fabric.g_stage0[box].u_switch.connect_q,
+            u_fabric.g_stage0[box].u_switch.hold_q,
+            u_fabric.g_stage0[box].u_switch.resync_q,
+            u_fabric.g_stage0[box].u_switch.abort_q
+        ));
+      end
+    end
+  end
+
   // PARTITION BOUNDARY
   // A head leaving a forced stage-i box keeps bit i of its link equal to bit i of its
   // source.
@@ -464,7 +514,7 @@ module uk_fabric_formal
   assign watch_exchange[1] = fabric_all_stagem_active[watch_port_i>>1] && watch_header_q[1].path;
 
   always_comb begin
-    if (!init_q) begin
+    if (CheckPair && !init_q) begin
       for (int unsigned index = 0; index < 2; index++) begin
         for (int unsigned port = 0; port < NumPorts; port++) begin
           if (arrive[index][port]) begin
@@ -490,7 +540,40 @@ module uk_fabric_formal
       if (!FreeDeadMarks) begin
         cover ((arrive[1] & delivered_q[0]) != '0);
       end
+    end
+  end
+
+  // Links checked with a flit on them behind a box that has switched into the path
+  logic [NumBoxes-1:0] stagem_link_seen;
+  logic [NumBoxes-1:0] stage0_link_seen;
+
+  for (genvar box = 0; box < NumBoxes; box++) begin : g_switch_seen
+    logic stagem_switched_q;
+    logic stage0_switched_q;
+
+    always_ff @(posedge clk_i) begin
+      if (init_q) begin
+        stagem_switched_q <= 1'b0;
+        stage0_switched_q <= 1'b0;
+      end else begin
+        if (u_fabric.g_stagem[box].u_switch.state_q == 3'd3) stagem_switched_q <= 1'b1;
+        if (u_fabric.g_stage0[box].u_switch.state_q == 3'd3) stage0_switched_q <= 1'b1;
+      end
+    end
+
+    assign stagem_link_seen[box] = stagem_switched_q && fabric_all_stagem_active[box] &&
+        u_fabric.link_flit[StageM][2*box].valid && g_level[StageM].g_label[2*box].link_live;
+    assign stage0_link_seen[box] = stage0_switched_q && fabric_all_stage0_active[box] &&
+        u_fabric.link_flit[0][2*box].valid && g_level[0].g_label[2*box].link_live;
+  end
+
+  always_comb begin
+    if (CheckLinks && !init_q) begin
       cover (forced_head != '0);
+      if (FreeSwitch) begin
+        cover (stagem_link_seen != '0);
+        cover (stage0_link_seen != '0);
+      end
     end
   end
 

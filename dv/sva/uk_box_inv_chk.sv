@@ -5,19 +5,24 @@ module uk_box_inv_chk
     localparam int unsigned NumSides   = 2,
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
-    input logic                                                  clk_i,
-    input logic                                                  rst_ni,
-    input logic     [StageWidth-1:0]                             stage_i,
-    input uk_flit_t [  NumSides-1:0]                             in_flit_i,
-    input uk_flit_t [  NumSides-1:0]                             out_flit_o,
-    input logic                                                  forced_i,
-    input logic     [  NumSides-1:0]                             in_dead_i,
-    input logic     [  NumSides-1:0]                             out_dead_i,
-    input logic     [  NumSides-1:0]                             out_resync_i,
-    input logic     [  NumSides-1:0]                             in_parity_error_o,
-    input logic     [  NumSides-1:0]                             in_misroute_o,
-    input logic     [  NumSides-1:0]                             in_firewall_drop_o,
-    input logic     [  NumSides-1:0][NumVcs-1:0][CountWidth-1:0] in_fifo_count_o
+    input logic                                                       clk_i,
+    input logic                                                       rst_ni,
+    input logic         [StageWidth-1:0]                              stage_i,
+    input uk_flit_t     [  NumSides-1:0]                              in_flit_i,
+    input uk_flit_t     [  NumSides-1:0]                              out_flit_o,
+    input logic                                                       forced_i,
+    input logic         [  NumSides-1:0]                              in_dead_i,
+    input logic         [  NumSides-1:0]                              out_dead_i,
+    input logic         [  NumSides-1:0]                              out_resync_i,
+    input logic         [  NumSides-1:0]                              in_parity_error_o,
+    input logic         [  NumSides-1:0]                              in_misroute_o,
+    input logic         [  NumSides-1:0]                              in_firewall_drop_o,
+    input logic         [  NumSides-1:0][NumVcs-1:0][ CountWidth-1:0] in_fifo_count_o,
+    input uk_link_rsp_t [  NumSides-1:0]                              in_rsp_o,
+    input uk_link_rsp_t [  NumSides-1:0]                              out_rsp_i,
+    input logic         [  NumSides-1:0][NumVcs-1:0]                  out_worm_open_o,
+    input logic         [  NumSides-1:0][NumVcs-1:0]                  out_credits_home_o,
+    input logic         [  NumSides-1:0][NumVcs-1:0][CreditWidth-1:0] out_credit_count_o
 );
 
   // Start-up values before the first reset are no state of the design, so the checks
@@ -111,6 +116,37 @@ module uk_box_inv_chk
     cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
         forced_i && out_plain[side]);
   end
+
+  // CONTRACT
+  // The port rules that the fabric proof assumes of every box, sampled at the clock.
+  uk_box_contract #(
+      .Assume     (1'b0),
+      .CheckCounts(1'b0),
+      .CheckSource(1'b0)
+  ) u_contract (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .stage_i           (stage_i),
+      .in_flit_i         (in_flit_i),
+      .in_rsp_o          (in_rsp_o),
+      .out_flit_o        (out_flit_o),
+      .out_rsp_i         (out_rsp_i),
+      .forced_i          (forced_i),
+      .in_dead_i         (in_dead_i),
+      .out_resync_i      (out_resync_i),
+      .out_worm_open_o   (out_worm_open_o),
+      .out_credits_home_o(out_credits_home_o),
+      .in_fifo_count_o   (in_fifo_count_o),
+      .out_credit_count_o(out_credit_count_o)
+  );
+
+  a_contract_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+      (&u_contract.rule) && (u_contract.side_rule[0][0] && u_contract.side_rule[1][0]));
+
+  a_contract_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+      u_contract.side_rule[0][1] && u_contract.side_rule[1][1]);
 
   c_watched_delivered :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) |(watch_expect & watch_match));

@@ -1,0 +1,3 @@
+uk_fabric_switch.sv
+uk_fabric_status.sv
+uk_fabric.sv
