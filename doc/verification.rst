@@ -268,8 +268,29 @@ Because the watched flit is any flit, accounting and delivery together give exac
 delivery in order per input and VC. Strengthening assertions that read the FIFO slots and
 output state by hierarchical name make them inductive. They exist only in the proof.
 
+Task ``contract`` proves ``uk_box_contract`` (``dv/formal``) on the same box with every
+input free, except that ``forced_i`` changes only while the box is drained. The contract
+covers FIFO counting, credit return and the empty bit per input and VC, the output
+credit counter (a flit leaves only with a credit, the counter is zero in resync and full
+after it), output worm state, framing, parity and reset values, and the source bit of a
+head leaving a forced box. The same module is included in ``uk_box_inv_chk``, so it also
+runs on all 224 boxes in every top-level test.
+
 Fabric harness
 --------------
+
+Task ``links`` proves the fabric with every ``uk_box`` replaced by ``uk_box_abstract``,
+whose outputs are free in every cycle and bound only by ``uk_box_contract``. Task
+``contract`` proves the same module on the concrete box, and the fabric harness holds
+the partition masks, so every box of the fabric meets the contract's one input rule.
+Every run of the concrete fabric is then a run of the abstract one, and what ``links``
+proves holds for the concrete fabric with no depth bound. The multiplexers,
+demultiplexers, switch sequencers, revival, drain and status logic stay concrete, and
+dead marks, stage-m enables and faults, stage-0 bypasses and exchange flags are free in
+every cycle. ``read_slang`` drops ``anyseq`` attributes, so the free outputs come from
+the empty module ``uk_free``, which the script cuts to free inputs.
+
+The other fabric tasks run the concrete boxes.
 
 ``uk_fabric_formal`` connects each port to a sender that obeys its credits and to a
 receiver FIFO that pops at will. Partition masks, stage-m enables, stage-m faults and
@@ -291,33 +312,41 @@ Results
    :header: property, unit, size, engine, depth, result, run time
    :widths: 30, 8, 12, 14, 12, 14, 10
 
-   "credit conservation, both input links, per VC", ``uk_box``, "8 ports, every stage and box", abc pdr, unbounded, proved, "10 s (task ``credits``)"
+   "credit conservation, both input links, per VC", ``uk_box``, "8 ports, every stage and box", abc pdr, unbounded, proved, "34 s (task ``credits``)"
    "credit conservation, both output links, per VC", ``uk_box``, "8 ports, every stage and box", abc pdr, unbounded, proved, in ``credits``
    FIFO occupancy moves by the push less 0 or 1, ``uk_box``, "8 ports, every stage and box", abc pdr, unbounded, proved, in ``credits``
-   accounting of every output flit (exactly once), ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, "24 s (task ``delivery``)"
+   accounting of every output flit (exactly once), ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, "59 s (task ``delivery``)"
    "watched-flit delivery (exactly once, in order)", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``delivery``
    "firewall: a forced box sends input k only to output k", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``delivery``
    "strengthening: FIFO slots against shadow entries, pointers, occupancies", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``delivery``
    strengthening: watch marks and the watched slot's contents, ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``delivery``
    strengthening: input worms and routes along each queue, ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``delivery``
    strengthening: output ownership and the forced box's queues, ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``delivery``
-   reachability covers, ``uk_box``, 8 ports, smtbmc yices, 11 cycles, all reached by cycle 3, "4 s (task ``reach``)"
-   "credit conservation on every link, per VC", ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 7 cycles from reset, no counterexample, "58 s (task ``bmc``)"
+   reachability covers, ``uk_box``, 8 ports, smtbmc yices, 11 cycles, all reached by cycle 3, "9 s (task ``reach``)"
+   "contract: input FIFO counting, credit return and empty bit, per input and VC", ``uk_box``, "8 ports, every stage and box, every input free but the firewall bit", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, "55 s (task ``contract``)"
+   "contract: output credit counter, zero in resync and full after it", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
+   "contract: output worm state, framing, parity and reset values", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
+   "contract: a head leaving a forced box keeps its input's source bit", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
+   "credit conservation on every link and every injection link into an active stage-m box, per VC", "``uk_fabric``, boxes replaced by the contract", "8 ports, 16 boxes, dead marks, enables, faults, bypasses and exchange flags free every cycle, partitions held", "smtbmc yices, k-induction", "unbounded (k = 4)", proved, "47 s (task ``links``)"
+   "a head leaving a forced box keeps its source bit (partition boundary)", "``uk_fabric``, boxes replaced by the contract", same, "smtbmc yices, k-induction", "unbounded (k = 4)", proved, in ``links``
+   "reachability with switching: a checked flit behind a stage-m box that switched in, the same at level 0, a head leaving a forced box", "``uk_fabric``, boxes replaced by the contract", "8 ports, 16 boxes", smtbmc yices, 10 cycles, all reached by step 9, "58 s (task ``switch``)"
+   "credit conservation on every link, per VC", ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 7 cycles from reset, no counterexample, "168 s (task ``bmc``)"
    a head leaving a forced box keeps its source bit, ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 7 cycles from reset, no counterexample, in ``bmc``
    "watched pair: at most once per port, only reachable ports, only inside the partition", ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 7 cycles from reset, no counterexample, in ``bmc``
    watched pair: order per egress port, ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 7 cycles from reset, "vacuous (the second word cannot reach a port by cycle 6)", in ``bmc``
-   "watched pair, all four checks, with no dead mark", ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 8 cycles from reset, "no counterexample, order cover hit at cycle 7", "79 s (task ``order``)"
-   reachability covers, ``uk_fabric``, "8 ports, 16 boxes", smtbmc yices, "8 cycles, no dead mark", all reached by cycle 7, "76 s (task ``reach``)"
+   "watched pair, all four checks, with no dead mark", ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 8 cycles from reset, "no counterexample, order cover hit at cycle 7", "210 s (task ``order``)"
+   reachability covers, ``uk_fabric``, "8 ports, 16 boxes", smtbmc yices, "8 cycles, no dead mark", all reached by cycle 7, "161 s (task ``reach``)"
 
-The whole target took 2 min 20 s on two cores. The box's ``delivery`` task uses k = 5 so
-that a fault within four cycles of reset shows as a counterexample rather than as a
-failed induction step.
+The whole target took 7 min 10 s under ``taskset -c 2,3`` on a machine with a load
+average of 18 to 25. The box's ``delivery`` task uses k = 5 so that a fault within four
+cycles of reset shows as a counterexample rather than as a failed induction step.
 
-The fabric proof is bounded, because its 8th cycle did not finish in runs of 3 to 7
-minutes. Within 7 cycles a packet reaches a port only through bypassed stage-m and
-stage-0 boxes. Delivery and order across the fabric rest on the box proof, the box
-checker on all 224 boxes in every top-level test, and the tests. The composition is not
-proved.
+Credit conservation and the partition boundary on the fabric are proved unbounded by
+composition. The watched pair's delivery and order are not: the box contract has no rule
+about flit data, so the abstract fabric cannot carry the pair. Within 7 cycles (8 with
+no dead mark) a concrete packet reaches a port only through bypassed stage-m and stage-0
+boxes. Delivery and order across the fabric rest on the box proofs, the box checker on
+all 224 boxes in every top-level test, and the tests.
 
 In simulation each checker covers the antecedent of each of its implications. The counts
 below are summed over every instance, from passing runs of the coverage build.
@@ -339,8 +368,9 @@ Limits of the harnesses
   taken.
 * Exempt outputs are coarser than the purge rules, and output flits equal to an aborted
   tail are left out of the accounting, a real poisoned tail with zero data among them.
-* The fabric harness holds the configuration after reset, so switch sequences and
-  firewall changes are not covered, and its ports send good framing.
+* The fabric harness holds the partition masks after reset. In tasks ``links`` and
+  ``switch`` the stage-m enables, faults, bypasses and dead marks switch freely, in the
+  concrete tasks they are held, and the ports send good framing.
 * The fabric checker in simulation checks conservation only between two boxes and skips
   a link after a parity, overflow or watchdog event until its credits are home. The
   watched pair has no simulation form, because simulated data words are not unique.
