@@ -21,9 +21,12 @@ Files
    * - file
      - contents
    * - ``rtl/uk_fabric.sv``
-     - box stages, stage-m multiplexers, stage-0 demultiplexers, events, per-label status
+     - box stages, stage-m multiplexers, stage-0 demultiplexers, per-label status
    * - ``rtl/uk_fabric_switch.sv``
      - switch sequencer, one per stage-m box and one per stage-0 box
+   * - ``rtl/uk_fabric_report.sv``
+     - switch done, link events gated by the bypass state, output registers of the events
+       and of the box firewall and overflow flags
    * - ``rtl/uk_fabric_status.sv``
      - drain and multicast presence reduction
    * - ``dv/sva/uk_fabric_chk.sv``

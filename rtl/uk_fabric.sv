@@ -521,123 +521,37 @@ module uk_fabric
     );
   end
 
-  // BYPASS STATE OUT
-  // A healthy stage-m box whose enable fell is left out of switch done. No port uses it
-  // once the enable is low, and it finishes its leave on its own, so a leave that waits
-  // for its partition's traffic does not hold up the updates of other partitions.
-  logic [NumBoxes-1:0] stagem_done;
-
-  assign stagem_done = (~fault_fabric_stagem_enable_i & ~fault_fabric_stagem_fault_i) |
-      (stagem_settled & ~(stagem_in_path ^ fault_fabric_stagem_enable_i));
-
+  // BYPASS STATE AND LINK EVENTS OUT
   assign fabric_all_stagem_active_o = stagem_active;
   assign fabric_all_stage0_active_o = stage0_active;
-  assign fabric_fault_switch_done_o = (&stagem_done) && (&stage0_settled) &&
-      (stage0_in_path == ~fault_fabric_stage0_bypass_i);
 
-  // LINK EVENTS
-  // Parity, misroute and overflow come from the link's receiver and the watchdog from its
-  // sender. Box events are registered, so a receiver event is gated with the bypass state
-  // of the cycle in which its flit arrived. A box out of the path, a cut link and a sender
-  // in resync report nothing.
-  logic [NumBoxes-1:0] stagem_path_q;  // box in the path and connected
-  logic [NumBoxes-1:0] stagem_direct_q;  // injection link straight to stage m-1
-  logic [NumBoxes-1:0] stage0_path_q;
-  logic [NumBoxes-1:0] stage0_direct_q;  // stage-1 output straight to the port
-  logic [NumPorts-1:0] inject_resync_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stagem_path_q   <= '0;
-      stagem_direct_q <= '0;
-      stage0_path_q   <= '0;
-      stage0_direct_q <= '0;
-      inject_resync_q <= '1;
-    end else begin
-      stagem_path_q   <= stagem_in_path & stagem_connect;
-      stagem_direct_q <= ~stagem_in_path & stagem_connect;
-      stage0_path_q   <= stage0_in_path & stage0_connect;
-      stage0_direct_q <= ~stage0_in_path & stage0_connect;
-      inject_resync_q <= fabric_tx_resync_o;
-    end
-  end
-
-  uk_link_event_t [LogPorts:0][NumPorts-1:0] link_event;
-  uk_link_event_t [  NumPorts-1:0]           inject_event;
-  uk_link_event_t [  NumPorts-1:0]           eject_event;
-
-  for (genvar label = 0; label < NumPorts; label++) begin : g_event
-    localparam int unsigned Box = label / 2;
-    logic inject_via_box;
-    logic inject_direct;
-
-    assign link_event[0][label] = '{
-            parity: 1'b0,
-            misroute: 1'b0,
-            watchdog: box_out_watchdog[0][label] && !box_out_resync[0][label],
-            overflow: 1'b0
-        };
-
-    for (genvar level = 1; level < StageM; level++) begin : g_level
-      logic receiver_in_path;
-      if (level == 1) begin : g_stage0_receiver
-        assign receiver_in_path = stage0_path_q[Box];
-      end else begin : g_box_receiver
-        assign receiver_in_path = 1'b1;
-      end
-      assign link_event[level][label] = '{
-              parity: box_in_parity_error[level-1][label] && receiver_in_path,
-              misroute: box_in_misroute[level-1][label] && receiver_in_path,
-              watchdog: box_out_watchdog[level][label] && !box_out_resync[level][label],
-              overflow: box_in_overflow[level-1][label] && receiver_in_path
-          };
-    end
-
-    assign link_event[StageM][label] = '{
-            parity: box_in_parity_error[StageM-1][label] && stagem_path_q[Box],
-            misroute: box_in_misroute[StageM-1][label] && stagem_path_q[Box],
-            watchdog: box_out_watchdog[StageM][label] && !box_out_resync[StageM][label],
-            overflow: box_in_overflow[StageM-1][label] && stagem_path_q[Box]
-        };
-
-    // Injection link receiver: the stage-m box, or stage m-1 behind a bypassed box
-    assign inject_via_box = stagem_path_q[Box] && !inject_resync_q[label];
-    assign inject_direct  = stagem_direct_q[Box] && !inject_resync_q[label];
-    assign inject_event[label] = '{
-            parity: (box_in_parity_error[StageM][label] && inject_via_box) ||
-                    (box_in_parity_error[StageM-1][label] && inject_direct),
-            misroute: (box_in_misroute[StageM][label] && inject_via_box) ||
-                      (box_in_misroute[StageM-1][label] && inject_direct),
-            watchdog: 1'b0,
-            overflow: (box_in_overflow[StageM][label] && inject_via_box) ||
-                      (box_in_overflow[StageM-1][label] && inject_direct)
-        };
-
-    // Ejection link sender: the stage-0 box, or stage 1 behind a bypassed box
-    assign eject_event[label] = '{
-            parity: 1'b0,
-            misroute: 1'b0,
-            watchdog: (box_out_watchdog[0][label] && stage0_path_q[Box]) ||
-                      (box_out_watchdog[1][label] && stage0_direct_q[Box]),
-            overflow: 1'b0
-        };
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fabric_fault_event_o        <= '0;
-      fabric_fault_inject_event_o <= '0;
-      fabric_fault_eject_event_o  <= '0;
-      fabric_csr_firewall_o       <= '0;
-      fabric_csr_overflow_o       <= '0;
-    end else begin
-      fabric_fault_event_o        <= link_event;
-      fabric_fault_inject_event_o <= inject_event;
-      fabric_fault_eject_event_o  <= eject_event;
-      fabric_csr_firewall_o       <= box_firewall_drop;
-      fabric_csr_overflow_o       <= box_overflow;
-    end
-  end
+  uk_fabric_report u_report (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .stagem_enable_i      (fault_fabric_stagem_enable_i),
+      .stagem_fault_i       (fault_fabric_stagem_fault_i),
+      .stage0_bypass_i      (fault_fabric_stage0_bypass_i),
+      .stagem_in_path_i     (stagem_in_path),
+      .stagem_connect_i     (stagem_connect),
+      .stagem_settled_i     (stagem_settled),
+      .stage0_in_path_i     (stage0_in_path),
+      .stage0_connect_i     (stage0_connect),
+      .stage0_settled_i     (stage0_settled),
+      .inject_resync_i      (fabric_tx_resync_o),
+      .box_in_parity_error_i(box_in_parity_error),
+      .box_in_misroute_i    (box_in_misroute),
+      .box_in_overflow_i    (box_in_overflow),
+      .box_out_watchdog_i   (box_out_watchdog),
+      .box_out_resync_i     (box_out_resync),
+      .box_firewall_drop_i  (box_firewall_drop),
+      .box_overflow_i       (box_overflow),
+      .switch_done_o        (fabric_fault_switch_done_o),
+      .link_event_o         (fabric_fault_event_o),
+      .inject_event_o       (fabric_fault_inject_event_o),
+      .eject_event_o        (fabric_fault_eject_event_o),
+      .firewall_o           (fabric_csr_firewall_o),
+      .overflow_o           (fabric_csr_overflow_o)
+  );
 
   // DRAIN AND MULTICAST STATUS PER LABEL
   logic [NumPorts-1:0] label_idle;

@@ -9,6 +9,7 @@ rtl/uk_box_out.sv
 rtl/uk_box.sv
 rtl/uk_fabric_switch.sv
 rtl/uk_fabric_status.sv
+rtl/uk_fabric_report.sv
 rtl/uk_fabric.sv
 rtl/uk_ni_tx_path.sv
 rtl/uk_ni_tx_purge.sv

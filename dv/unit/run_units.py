@@ -78,8 +78,8 @@ BENCHES = {
         CHECKS + ["--public-flat-rw", "-Wno-fatal"], PORTS, {"NI_TX_PORTS": "64"}),
     "fabric_smoke": bench(
         "fabric_smoke",
-        BOX + ["rtl/uk_fabric_switch.sv", "rtl/uk_fabric_status.sv", "rtl/uk_fabric.sv",
-               "dv/sva/uk_fabric_chk.sv", "dv/sva/uk_fabric_cov.sv"],
+        BOX + ["rtl/uk_fabric_switch.sv", "rtl/uk_fabric_status.sv", "rtl/uk_fabric_report.sv",
+               "rtl/uk_fabric.sv", "dv/sva/uk_fabric_chk.sv", "dv/sva/uk_fabric_cov.sv"],
         "uk_fabric", [("fabric_smoke", "test_fabric_smoke", {}, SEEDED)],
         CHECKS + ["-Wno-fatal"] + verilator_hier.ARGUMENTS, PORTS, {"UK_FABRIC_PORTS": "64"},
         hierarchical=True, control="dv/unit/fabric_smoke/uk_fabric_smoke.vlt"),
