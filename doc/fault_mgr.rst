@@ -19,7 +19,9 @@ Files
    * - file
      - contents
    * - ``rtl/uk_fault_mgr.sv``
-     - event capture, update sequence, enables, generations, publication, partition abort
+     - event capture, snapshot, enables, generations, publication, partition abort
+   * - ``rtl/uk_fault_mgr_update.sv``
+     - update sequence: start and restart, switch and stale waits, region of a region update
    * - ``rtl/uk_fault_mgr_count.sv``
      - leaky error counters with a threshold, one per link
    * - ``rtl/uk_fault_mgr_pick.sv``
@@ -465,7 +467,8 @@ new in it.
 Checker
 =======
 
-``uk_fault_mgr_chk`` is bound to the unit. It checks that:
+``uk_fault_mgr_chk`` is bound to the unit and reads the sequence state inside
+``uk_fault_mgr_update``. It checks that:
 
 - when idle with no table change pending, the dead marks are exactly the published
   labels' links and purged links;

@@ -62,21 +62,7 @@ module uk_fault_mgr
   localparam logic [AddrWidth-1:0] AllFree = '1;
   localparam int unsigned NumLevels = LogPorts + 1;
   localparam int unsigned LevelWidth = $clog2(NumLevels);
-  localparam int unsigned WaitWidth = 14;
   localparam int unsigned PipeStages = 1;  // register stage in front of ports and fabric
-  localparam int unsigned FabricWait = 4;  // cycles the fabric gets before done is trusted
-  localparam logic [WaitWidth-1:0] MinWait = WaitWidth'(FabricWait + PipeStages);
-
-  typedef enum logic [2:0] {
-    UPDATE_IDLE,
-    UPDATE_ENABLE,
-    UPDATE_BUMP,
-    UPDATE_PREPARE,
-    UPDATE_SWITCH,
-    UPDATE_STALE,
-    UPDATE_PUBLISH,
-    UPDATE_SETTLE
-  } uk_update_state_e;
 
   // LEAK TICK
   logic [TimerWidth-1:0] leak_count_q;
@@ -247,23 +233,16 @@ module uk_fault_mgr
   end
 
   // UPDATE SEQUENCE
-  // A table change or a change of the active masks starts an update. The table and the
-  // masks are taken into a snapshot, so a change that arrives later runs another update.
-  uk_update_state_e update_state_q;
-  uk_update_state_e update_state_d;
   logic snapshot;
-  logic switch_start;
-  logic region_update_q;  // update for a switched region, built from the published table
-  logic dirty_q;
-  logic [WaitWidth-1:0] wait_count_q;
-  logic masks_moved;
-  logic switch_pending_q;  // switch seen, no update started since
-  logic [NumPorts-1:0] switch_region_q;  // ports switched since the last region update
-  logic start;
-  logic restart;
+  logic table_snapshot;
+  logic region_update;  // update for a switched region, built from the published table
+  logic [NumPorts-1:0] snap_region;  // ports of that region
+  logic enable_step;
+  logic bump_step;
+  logic prepare;
+  logic publish;
+  logic update_open;
   logic stale_block;
-  logic switch_settled;
-  logic switch_timeout;
   logic [NumPorts-1:0] stale_any;
   logic [NumPorts-1:0][AddrWidth-1:0] publish_masks_q;
   logic [NumBoxes-1:0] publish_enable_q;  // enables of the last step two
@@ -275,128 +254,42 @@ module uk_fault_mgr
   logic snap_force_q;
   logic [LogPorts:0][NumPorts-1:0] snap_purge_q;
   logic [NumPorts-1:0][AddrWidth-1:0] snap_masks_q;
-  logic [NumPorts-1:0] snap_region_q;
 
   logic [NumBoxes-1:0] calc_enable_q;
   logic calc_cube0_lost_q;
   logic [LogPorts:0][NumPorts-1:0] calc_dead_q;
   logic [NumPorts-1:0] calc_bump_q;
 
-  assign stale_any = fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i;
+  assign stale_any   = fabric_fault_stale_i | tx_fault_stale_i | rx_fault_stale_i;
   assign stale_block = |(calc_bump_q & stale_any);
-  // A switch that has not finished after 2^14 - 1 cycles is taken as done, so one port
-  // whose worm never ends cannot stop the updates of every other partition.
-  assign switch_timeout = (wait_count_q == '1);
-  assign switch_settled = (wait_count_q >= MinWait) &&
-      (fabric_fault_switch_done_i || switch_timeout);
 
-  always_comb begin
-    masks_moved = 1'b0;
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      if ((update_state_q == UPDATE_IDLE) ? (part_fault_free_mask_i[port] != publish_masks_q[port]) :
-          (part_fault_free_mask_i[port] != snap_masks_q[port])) begin
-        masks_moved = 1'b1;
-      end
-    end
-  end
+  uk_fault_mgr_update #(
+      .PipeStages(PipeStages)
+  ) u_update (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .table_changed_i (table_changed),
+      .free_mask_i     (part_fault_free_mask_i),
+      .snap_masks_i    (snap_masks_q),
+      .publish_masks_i (publish_masks_q),
+      .switch_i        (part_fault_switch_i),
+      .in_region_i     (in_region),
+      .switch_done_i   (fabric_fault_switch_done_i),
+      .stale_block_i   (stale_block),
+      .snapshot_o      (snapshot),
+      .table_snapshot_o(table_snapshot),
+      .region_update_o (region_update),
+      .region_o        (snap_region),
+      .enable_step_o   (enable_step),
+      .bump_step_o     (bump_step),
+      .prepare_o       (prepare),
+      .publish_o       (publish),
+      .open_o          (update_open)
+  );
 
-  // Every switch pulse starts a region update, also when the masks end up unchanged,
-  // because the partition controller holds the region until one has been published. It
-  // publishes the published table again on the new masks and bumps only the region, so
-  // it never waits for a stale head of another partition. A table update that waits in
-  // the switch or stale state is cut short by it and runs again afterwards. Before
-  // anything is published in step two, a newer table or a new partition map restarts a
-  // table update, and only a switch restarts a region update.
-  assign switch_start = switch_pending_q || part_fault_switch_i;
-  assign start = dirty_q || masks_moved || switch_start;
-  assign restart = ((update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE)) &&
-      (region_update_q ? part_fault_switch_i : start);
-
-  always_comb begin
-    update_state_d = update_state_q;
-    unique case (update_state_q)
-      UPDATE_IDLE:    if (start) update_state_d = UPDATE_ENABLE;
-      UPDATE_ENABLE:  update_state_d = UPDATE_BUMP;
-      UPDATE_BUMP:    update_state_d = UPDATE_PREPARE;
-      UPDATE_PREPARE: update_state_d = UPDATE_SWITCH;
-      UPDATE_SWITCH: begin
-        if (restart) update_state_d = UPDATE_ENABLE;
-        else if (switch_settled) update_state_d = UPDATE_STALE;
-      end
-      UPDATE_STALE: begin
-        if (restart) update_state_d = UPDATE_ENABLE;
-        else if (!stale_block && switch_settled) update_state_d = UPDATE_PUBLISH;
-      end
-      UPDATE_PUBLISH: update_state_d = UPDATE_SETTLE;
-      UPDATE_SETTLE:  if (switch_settled) update_state_d = UPDATE_IDLE;
-      default:        update_state_d = UPDATE_IDLE;
-    endcase
-  end
-
-  assign snapshot = (update_state_d == UPDATE_ENABLE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_state_q <= UPDATE_IDLE;
-    end else begin
-      update_state_q <= update_state_d;
-    end
-  end
-
-  // A table update cut short by a region update leaves its change pending.
-  logic table_snapshot;
-  logic update_cut;
-
-  assign table_snapshot = snapshot && !switch_start;
-  assign update_cut = snapshot && switch_start && (update_state_q != UPDATE_IDLE) &&
-      !region_update_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dirty_q <= 1'b0;
-    end else if (table_snapshot) begin
-      dirty_q <= 1'b0;
-    end else if (table_changed || update_cut) begin
-      dirty_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      region_update_q <= 1'b0;
-    end else if (snapshot) begin
-      region_update_q <= switch_start;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      switch_pending_q <= 1'b0;
-    end else if (snapshot || part_fault_switch_i) begin
-      switch_pending_q <= !snapshot;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      switch_region_q <= '0;
-    end else if (snapshot) begin
-      switch_region_q <= '0;
-    end else if (part_fault_switch_i) begin
-      switch_region_q <= switch_region_q | in_region;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_count_q <= '0;
-    end else if ((update_state_q == UPDATE_PREPARE) || (update_state_q == UPDATE_PUBLISH)) begin
-      wait_count_q <= '0;
-    end else if (wait_count_q != '1) begin
-      wait_count_q <= wait_count_q + 1'b1;
-    end
-  end
-
+  // SNAPSHOT
+  // The table and the masks are taken into a snapshot, so a change that arrives later
+  // runs another update.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snap_labels_q       <= '0;
@@ -420,16 +313,6 @@ module uk_fault_mgr
       snap_force_q        <= publish_force_q;
       snap_purge_q        <= fault_all_purged_o;
       snap_masks_q        <= part_fault_free_mask_i;
-    end
-  end
-
-  // A second switch before the region update is published widens its region.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_region_q <= '0;
-    end else if (snapshot) begin
-      snap_region_q <= switch_region_q | (part_fault_switch_i ? in_region : '0) |
-          (region_update_q && (update_state_q != UPDATE_IDLE) ? snap_region_q : '0);
     end
   end
 
@@ -469,7 +352,7 @@ module uk_fault_mgr
 
   always_comb begin
     for (int unsigned box = 0; box < NumBoxes; box++) begin
-      if (region_update_q && !snap_region_q[2*box]) begin
+      if (region_update && !snap_region[2*box]) begin
         calc_enable_d[box] = fault_all_stagem_enable_o[box];
       end else begin
         calc_enable_d[box] = !snap_stagem_fault_q[box] &&
@@ -501,7 +384,7 @@ module uk_fault_mgr
       calc_enable_q     <= '0;
       calc_cube0_lost_q <= 1'b0;
       calc_dead_q       <= '0;
-    end else if (update_state_q == UPDATE_ENABLE) begin
+    end else if (enable_step) begin
       calc_enable_q     <= calc_enable_d;
       calc_cube0_lost_q <= calc_cube0_lost_d;
       calc_dead_q       <= calc_dead_d;
@@ -552,12 +435,12 @@ module uk_fault_mgr
   // region update bumps nothing outside its region.
   assign calc_bump_d = subcube_or(
       port_label_touched | port_box_changed | link_purge_changed, snap_masks_q
-  ) & (region_update_q ? snap_region_q : '1);
+  ) & (region_update ? snap_region : '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       calc_bump_q <= '0;
-    end else if (update_state_q == UPDATE_BUMP) begin
+    end else if (bump_step) begin
       calc_bump_q <= calc_bump_d;
     end
   end
@@ -570,16 +453,12 @@ module uk_fault_mgr
   // stage-1 links into a stage-0 box that is about to be bypassed are marked dead as
   // well, so that a worm stuck in front of it is purged and the injection links reach a
   // worm boundary.
-  logic prepare;
-  logic publish;
   logic [LogPorts:0][NumPorts-1:0] prepare_dead;
   logic [NumBoxes-1:0] new_stage0_fault;
   logic [NumBoxes-1:0] prepare_enable;
 
-  assign prepare = (update_state_q == UPDATE_PREPARE);
-  assign publish = (update_state_q == UPDATE_PUBLISH);
   assign new_stage0_fault = snap_stage0_fault_q & ~fault_all_stage0_bypass_o;
-  assign prepare_enable = (fault_all_stagem_enable_o | calc_enable_q) & ~snap_stagem_fault_q;
+  assign prepare_enable   = (fault_all_stagem_enable_o | calc_enable_q) & ~snap_stagem_fault_q;
 
   always_comb begin
     prepare_dead = calc_dead_q;
@@ -592,10 +471,10 @@ module uk_fault_mgr
     if (!rst_ni) begin
       fault_fabric_dead_o         <= '0;
       fault_fabric_stagem_fault_o <= '0;
-    end else if (prepare && !region_update_q) begin
+    end else if (prepare && !region_update) begin
       fault_fabric_dead_o         <= prepare_dead;
       fault_fabric_stagem_fault_o <= snap_stagem_fault_q;
-    end else if (publish && !region_update_q) begin
+    end else if (publish && !region_update) begin
       fault_fabric_dead_o <= calc_dead_q;
     end
   end
@@ -631,7 +510,7 @@ module uk_fault_mgr
   // values of the rest.
   logic [NumPorts-1:0] publish_port;
 
-  assign publish_port = publish ? (region_update_q ? snap_region_q : '1) : '0;
+  assign publish_port = publish ? (region_update ? snap_region : '1) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -702,11 +581,6 @@ module uk_fault_mgr
   // PARTITION COMMAND ABORT
   // A command waiting to drain is aborted while an update that touches its region is
   // between its calculation and its publication.
-  logic update_open;
-
-  assign update_open = (update_state_q == UPDATE_PREPARE) ||
-      (update_state_q == UPDATE_SWITCH) || (update_state_q == UPDATE_STALE) || publish;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_part_abort_o <= 1'b0;
@@ -726,7 +600,7 @@ module uk_fault_mgr
     if (!rst_ni) begin
       published_q <= '0;
     end else begin
-      published_q <= {published_q[PipeStages-1:0], publish && region_update_q};
+      published_q <= {published_q[PipeStages-1:0], publish && region_update};
     end
   end
 

@@ -24,6 +24,7 @@ rtl/uk_fault_mgr_count.sv
 rtl/uk_fault_mgr_pick.sv
 rtl/uk_fault_mgr_table.sv
 rtl/uk_fault_mgr_criterion.sv
+rtl/uk_fault_mgr_update.sv
 rtl/uk_fault_mgr.sv
 rtl/uk_fault_pipe.sv
 rtl/uk_part_ctl_token.sv

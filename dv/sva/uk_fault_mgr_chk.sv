@@ -386,4 +386,12 @@ module uk_fault_mgr_chk
 
 endmodule
 
-bind uk_fault_mgr uk_fault_mgr_chk u_fault_mgr_chk (.*);
+bind uk_fault_mgr uk_fault_mgr_chk u_fault_mgr_chk (
+    .*,
+    .region_update_q(u_update.region_update_q),
+    .dirty_q        (u_update.dirty_q),
+    .snap_region_q  (u_update.snap_region_q),
+    .switch_settled (u_update.switch_settled),
+    .switch_timeout (u_update.switch_timeout),
+    .update_state_q (u_update.update_state_q)
+);

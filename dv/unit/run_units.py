@@ -45,7 +45,8 @@ NI_TX = ["rtl/uk_pkg.sv", "rtl/uk_ni_tx_pkg.sv", "rtl/uk_fifo.sv", "rtl/uk_ram_2
          "dv/sva/uk_ni_tx_cov.sv"]
 FAULT_MGR = ["rtl/uk_fault_mgr_count.sv", "rtl/uk_fault_mgr_pick.sv",
              "rtl/uk_fault_mgr_table.sv", "rtl/uk_fault_mgr_criterion.sv",
-             "rtl/uk_fault_mgr.sv", "dv/sva/uk_fault_mgr_chk.sv", "dv/sva/uk_fault_mgr_cov.sv"]
+             "rtl/uk_fault_mgr_update.sv", "rtl/uk_fault_mgr.sv", "dv/sva/uk_fault_mgr_chk.sv",
+             "dv/sva/uk_fault_mgr_cov.sv"]
 PART_CTL = ["rtl/uk_part_ctl_token.sv", "rtl/uk_part_ctl.sv", "dv/sva/uk_part_ctl_chk.sv"]
 
 
