@@ -10,6 +10,14 @@ labels are ``{b, k}``, so stage-m and stage-0 box b both pair ports 2b and 2b+1.
 fabric adds no pipeline stage, so a head crosses it in 2m cycles with stage m bypassed and
 2(m + 1) with it in the path.
 
+.. csv-table::
+   :header: file, contents
+
+   ``rtl/uk_fabric.sv``, "box stages, stage-m multiplexers, stage-0 demultiplexers, per-label status"
+   ``rtl/uk_fabric_switch.sv``, "switch sequencer, one per stage-m box and one per stage-0 box"
+   ``rtl/uk_fabric_report.sv``, "switch done, link events gated by the bypass state, output registers of the events and of the box firewall and overflow flags"
+   ``rtl/uk_fabric_status.sv``, drain and multicast presence reduction
+
 Bypass
 ======
 

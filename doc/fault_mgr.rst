@@ -11,6 +11,16 @@ in yet. It evaluates the criterion pairwise over the published labels
 (``fault_csr_criterion_fail_o``). The state reaches its users through one register stage
 (``uk_fault_pipe``).
 
+.. csv-table::
+   :header: file, contents
+
+   ``rtl/uk_fault_mgr.sv``, "event capture, snapshot, enables, generations, publication, partition abort"
+   ``rtl/uk_fault_mgr_update.sv``, "update sequence: start and restart, switch and stale waits, region of a region update"
+   ``rtl/uk_fault_mgr_count.sv``, "leaky error counters with a threshold, one per link"
+   ``rtl/uk_fault_mgr_pick.sv``, three-stage pick of one flagged link over all link levels
+   ``rtl/uk_fault_mgr_table.sv``, "label table, software commits, box inference, overflow purge"
+   ``rtl/uk_fault_mgr_criterion.sv``, pairwise criterion over the published labels
+
 Error counting
 ==============
 
@@ -259,7 +269,8 @@ The ports are specified in the interface note. These outputs belong to this unit
 Checker
 =======
 
-``uk_fault_mgr_chk`` asserts the following.
+``uk_fault_mgr_chk`` is bound to the unit and reads the sequence state inside
+``uk_fault_mgr_update``. It asserts the following.
 
 * Idle with no change pending, the dead marks are exactly the links of the published
   labels and purged links.

@@ -10,6 +10,7 @@ rtl/uk_box_out.sv
 rtl/uk_box.sv
 rtl/uk_fabric_switch.sv
 rtl/uk_fabric_status.sv
+rtl/uk_fabric_report.sv
 rtl/uk_fabric.sv
 rtl/uk_ni_tx_path.sv
 rtl/uk_ni_tx_purge.sv
@@ -25,6 +26,7 @@ rtl/uk_fault_mgr_count.sv
 rtl/uk_fault_mgr_pick.sv
 rtl/uk_fault_mgr_table.sv
 rtl/uk_fault_mgr_criterion.sv
+rtl/uk_fault_mgr_update.sv
 rtl/uk_fault_mgr.sv
 rtl/uk_fault_pipe.sv
 rtl/uk_part_ctl_token.sv

@@ -47,6 +47,7 @@ uk_fabric_rtl.f
 ../../rtl/uk_box.sv
 ../../rtl/uk_fabric_switch.sv
 ../../rtl/uk_fabric_status.sv
+../../rtl/uk_fabric_report.sv
 ../../rtl/uk_fabric.sv
 uk_free.sv
 uk_box_contract.sv

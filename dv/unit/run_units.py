@@ -45,7 +45,8 @@ NI_TX = ["rtl/uk_pkg.sv", "rtl/uk_ni_tx_pkg.sv", "rtl/uk_fifo.sv", "rtl/uk_ram_2
          "dv/sva/uk_ni_tx_chk.sv", "dv/sva/uk_ni_tx_cov.sv"]
 FAULT_MGR = ["rtl/uk_fault_mgr_count.sv", "rtl/uk_fault_mgr_pick.sv",
              "rtl/uk_fault_mgr_table.sv", "rtl/uk_fault_mgr_criterion.sv",
-             "rtl/uk_fault_mgr.sv", "dv/sva/uk_fault_mgr_chk.sv", "dv/sva/uk_fault_mgr_cov.sv"]
+             "rtl/uk_fault_mgr_update.sv", "rtl/uk_fault_mgr.sv", "dv/sva/uk_fault_mgr_chk.sv",
+             "dv/sva/uk_fault_mgr_cov.sv"]
 PART_CTL = ["rtl/uk_part_ctl_token.sv", "rtl/uk_part_ctl.sv", "dv/sva/uk_part_ctl_chk.sv"]
 
 
@@ -78,8 +79,8 @@ BENCHES = {
         CHECKS + ["--public-flat-rw", "-Wno-fatal"], PORTS, {"NI_TX_PORTS": "64"}),
     "fabric_smoke": bench(
         "fabric_smoke",
-        BOX + ["rtl/uk_fabric_switch.sv", "rtl/uk_fabric_status.sv", "rtl/uk_fabric.sv",
-               "dv/sva/uk_fabric_chk.sv", "dv/sva/uk_fabric_cov.sv"],
+        BOX + ["rtl/uk_fabric_switch.sv", "rtl/uk_fabric_status.sv", "rtl/uk_fabric_report.sv",
+               "rtl/uk_fabric.sv", "dv/sva/uk_fabric_chk.sv", "dv/sva/uk_fabric_cov.sv"],
         "uk_fabric", [("fabric_smoke", "test_fabric_smoke", {}, SEEDED)],
         CHECKS + ["-Wno-fatal"] + verilator_hier.ARGUMENTS, PORTS, {"UK_FABRIC_PORTS": "64"},
         hierarchical=True, control="dv/unit/fabric_smoke/uk_fabric_smoke.vlt"),
