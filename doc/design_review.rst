@@ -356,6 +356,29 @@ Code review of the main path
        fault manager's waits.
      - ``fault_smoke.test_update_latency``, ``ctrl_smoke.test_publication_latency``,
        latency in ``test_perf``
+   * - CR-14
+     - The fabric proof at 8 ports stopped at 7 cycles (8 for order), so no flit crossed a
+       stage-m or stage-0 box in the path and no switch sequence completed.
+     - high
+     - Credit conservation and the partition boundary are proved unbounded with every box
+       replaced by its proved contract and every dead mark and enable free. The watched
+       pair's delivery and order across the fabric stay bounded (known issue).
+     - ``make formal`` tasks ``contract``, ``links`` and ``switch``
+   * - CR-15
+     - Four RTL files had over 600 lines of logic.
+     - low
+     - ``uk_csr_decode`` and ``uk_csr_pkg``, ``uk_ni_tx_buffer``, ``uk_fault_mgr_update``
+       and ``uk_fabric_report`` split off. Each split unit was shown equal to the old one
+       with yosys-abc ``dsec`` on flattened netlists (8 ports, and 64 for the register
+       block and the send unit).
+     - ``make lint``, ``make elab``, ``make test``, ``make coverage``
+   * - CR-16
+     - The documents had 6,508 lines against 9,387 of RTL, with run histories and
+       repeated figures.
+     - low
+     - Run histories and repeats cut. Figures live in the README, and each rule that
+       verification needs appears once.
+     - none (documents)
 
 Partition commands under traffic
 ================================
