@@ -6,6 +6,9 @@ radiation-tolerant on-board processor over 32-bit links with per-hop parity, two
 virtual channels and end-to-end retransmission, and runs on one 80 MHz clock. The flow
 targets IHP SG13G2.
 
+This is version 1.0. Software reads it from the `VERSION` register at 0x008
+(0x0000_0100, major 1 and minor 0).
+
 ```
  tile 0  ── uk_ni_tx ──┐                                              ┌── uk_ni_rx ── tile 0
  tile 1  ── uk_ni_tx ──┤ stage m   stage 5     ...    stage 1  stage 0 ├── uk_ni_rx ── tile 1
@@ -38,7 +41,7 @@ targets IHP SG13G2.
   multicast token, and partition commands under traffic (hold, drain, switch, hold until
   the fault manager has published the new partitions, release), with a timeout, an abort
   by a label in the region and an abort by software.
-- APB4 registers with shadowed configuration and an interrupt. The C header is
+- APB4 registers with shadowed configuration, a version register and an interrupt. The C header is
   `sw/uk_min_regs.h`.
 
 ## Layout
@@ -68,10 +71,10 @@ starts `make lint`, `make elab` and `make formal` beside the test build, then ru
 |---|---|
 | `make lint` | Verilator `-Wall` on `uk_min` at 8 ports and on each unit alone at 64, slang on `uk_min` at 64 and 8 ports |
 | `make elab` | Yosys through `read_slang`, flattened, checks for latches, loops, undriven and multiply driven nets (8 ports in CI; `ELAB_PORTS=64` for the full size) |
-| `make test` | the top-level tests at 64 ports and every unit testbench, on one coverage-instrumented build |
+| `make test` | the top-level tests at 64 ports, every unit testbench and the reference model's own tests (among them the C header and the register note against the model's map), on one coverage-instrumented build |
 | `make test-units` | the unit testbenches alone (`python dv/unit/run_units.py <bench>` for one) |
 | `make coverage` | merges the line, branch and cover-point counts of the test run and checks them against 90% and every cover point (`COVERAGE_REUSE=1` takes the data of the `make test` just run) |
-| `make formal` | SymbiYosys proofs on one `uk_box` and on the fabric at 8 ports (`dv/formal`) |
+| `make formal` | SymbiYosys proofs on one `uk_box`, on its contract, and on the fabric at 8 ports with the boxes replaced by that contract or concrete (`dv/formal`) |
 | `make mutants` | applies every mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | OpenROAD flow on IHP SG13G2 to timing after synthesis, unit by unit (outside CI, about 50 minutes) |
@@ -114,7 +117,8 @@ Coverage and proofs (`doc/verification.rst`):
 | cover points of the test plan (`make coverage`) | every one hit | 34 of 34 |
 | credit conservation, one `uk_box` at 8 ports, every stage (`make formal`) | proved | proved, unbounded (abc pdr) |
 | exactly-once and in-order delivery and the firewall, one `uk_box` (`make formal`) | proved | proved, unbounded (k-induction, k = 5, with helper invariants) |
-| the three invariants on the fabric at 8 ports (`make formal`) | proved | bounded: 7 cycles with free dead marks, 8 cycles for the watched pair's order with dead marks low |
+| credit conservation and the partition boundary on the fabric at 8 ports (`make formal`) | proved | proved, unbounded (k-induction, k = 4, each box replaced by its proved contract, with switch enables, faults, bypasses and dead marks free) |
+| exactly-once, in-order delivery of a watched pair across the fabric at 8 ports (`make formal`) | proved | bounded: 7 cycles with free dead marks, 8 cycles for order with dead marks low, through bypassed stage-m and stage-0 boxes only |
 | mutants (`make mutants`, deliberate test bugs) | every one killed, at most two waived with a reason | 35 of 37 killed, M14 and M31 waived as equivalent (`doc/verification.rst`) |
 
 Synthesis figures per unit are in `doc/synthesis.rst` (`make synth`, unit by unit, before
@@ -166,11 +170,13 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 Failing tests (`dv/known_issues.txt`): none at this landing.
 
 Not built yet:
-- The fabric proof is bounded at 7 cycles (8 for the watched pair's order with every dead
-  mark low), so it reaches an egress port only through bypassed stage-m and stage-0 boxes.
-  Delivery and order across the whole fabric rest on the unbounded box proofs, the box
-  checker on all 224 boxes in simulation and the tests. The assume-guarantee split that
-  would carry the box proofs to the fabric is not built (`doc/verification.rst`).
+- The watched pair's exactly-once, in-order delivery across the fabric is proved only to
+  7 cycles (8 for order with every dead mark low), so it reaches an egress port only
+  through bypassed stage-m and stage-0 boxes. The box contract that carries credit
+  conservation and the partition boundary to the fabric has no rule about flit data, so
+  the abstract fabric cannot carry the pair. Delivery and order across the fabric rest on
+  the unbounded box proofs, the box checker on all 224 boxes in simulation and the tests
+  (`doc/verification.rst`, Formal proofs).
 - `make pnr` routed and signed off `uk_box`, `uk_ni_rx` and the box block of the fabric.
   `uk_ni_tx` and `uk_part_ctl` were in detailed routing when the runs stopped, and
   `uk_csr`, `uk_fault_mgr` at 16 ports and the fabric at 16 ports have no figures, so
@@ -256,5 +262,18 @@ Weaknesses found by the designers, the verifiers and review:
 - Some lines that every test runs are counted as never reached by Verilator's coverage
   (loop bodies in `always_comb` blocks and lines in functions), and a few arms have no
   test yet (`doc/verification.rst`, Coverage).
+- Some claims of the interface and register notes are tested only in the unit benches or
+  the model's tests, not at the top level: status code 6 (memory error), the discard of
+  acknowledgments with a bad CRC-6, four same-cycle partition events (label abort against
+  switch, software abort against timeout, label abort against timeout, both aborts
+  together), the multicast token rules, the limit of four outstanding packets per source,
+  labels made from error counts while the watchdog limit is 0, injection-link misroute
+  and overflow events, one status report per cycle, interrupt bit 7 with
+  `OVERFLOW_EVENT`, `FAULT_STATUS` bit 0 and a threshold of 0. No test covers the command
+  bound after a switch (2 x 16,383 + 16 cycles), a code-4 report followed by a late
+  delivery, or `FAULT_STATUS` bit 1 cleared in the cycle of a new overflow.
+- A label commit racing a partition command aborts it only while the label's update is
+  between its two steps in a wait cycle (`doc/registers.rst`, Partition commands). For a
+  label published exactly on the edge the hold begins, abort or switch is left open.
 - The protocol models are bounded (at most five packets per pair, one loss, two faults,
   two members with three multicast values).
