@@ -5,20 +5,25 @@ Killed: the test fails (its own checks or the cycle watchdog). Survived: it pass
 A build error or a wall-clock time-out is reported as such and never counts as a kill.
 """
 import argparse
-import concurrent.futures
 import csv
 import os
 import re
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 WAIVED = pathlib.Path(__file__).with_name("waived.tsv")
 
+
+# A cocotb test's verdict line, as the simulator prints it
+TEST_FAILED = re.compile(r"cocotb\.regression\s+(\S+) failed\s*$")
 
 # Smoke rows name the unit; each is a bench of the unit runner.
 SMOKE = {
@@ -39,6 +44,110 @@ def command_for(test):
     if kind == "smoke":
         return [sys.executable, "dv/unit/run_units.py", SMOKE[name]]
     return [sys.executable, "dv/run_tests.py", "--only", name]
+
+
+def bench_of(row):
+    """Rows with the same command build the same testbench."""
+    return " ".join(command_for(row["test"])[1:])
+
+
+def run_rows(rows, jobs, timeout):
+    """Runs the rows on jobs workers. Returns {id: (verdict, seconds)}.
+
+    Rows of one bench differ in one module, so they share the bench's other objects
+    through ccache. The first row of each bench therefore builds before any other row of
+    that bench starts; two cold builds of one bench side by side would both miss.
+    """
+    pending = list(rows)
+    first = {}
+    for row in pending:
+        first.setdefault(bench_of(row), row["id"])
+    built = set()
+    results = {}
+    lock = threading.Condition()
+
+    def take():
+        for row in pending:
+            if bench_of(row) in built or first[bench_of(row)] == row["id"]:
+                pending.remove(row)
+                return row
+        return None
+
+    def worker():
+        while True:
+            with lock:
+                row = take()
+                while row is None and pending:
+                    lock.wait()
+                    row = take()
+            if row is None:
+                return
+            started = time.monotonic()
+            try:
+                verdict = run_one(row, timeout)[1]
+            except Exception as error:  # noqa: BLE001
+                verdict = f"runner error (no kill): {error}"
+            with lock:
+                results[row["id"]] = (verdict, time.monotonic() - started)
+                built.add(bench_of(row))
+                lock.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    return results
+
+
+def known_issues():
+    """Tests that fail on the unchanged RTL, which therefore kill nothing."""
+    path = ROOT / "dv" / "known_issues.txt"
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
+class Finished:
+    def __init__(self, output, returncode, stopped):
+        self.output = output
+        self.returncode = returncode
+        self.stopped = stopped
+
+
+def watch(command, folder, environment, timeout, stop, ignore):
+    """Runs one row's command. Returns None on a time-out.
+
+    With stop, the first failed test not in ignore ends the run at once, and
+    Finished.stopped names it.
+    """
+    process = subprocess.Popen(command, cwd=folder, env=environment, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               start_new_session=True)
+    lines = []
+    stopped = []
+
+    def read():
+        for line in process.stdout:
+            lines.append(line)
+            failed = TEST_FAILED.search(line)
+            if stop and failed and not stopped and failed.group(1) not in ignore:
+                stopped.append(failed.group(1))
+                # The simulator is a grandchild, so the whole group goes.
+                os.killpg(process.pid, signal.SIGKILL)
+
+    reader = threading.Thread(target=read)
+    reader.start()
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        reader.join()
+        return None
+    reader.join()
+    return Finished("".join(lines), process.returncode, stopped[0] if stopped else None)
 
 
 def run_one(row, timeout):
@@ -65,13 +174,18 @@ def run_one(row, timeout):
     environment = dict(os.environ)
     if selected:
         environment["COCOTB_TEST_FILTER"] = rf"\.{selected[0]}$"
-    try:
-        result = subprocess.run(command_for(row["test"]), cwd=copy, env=environment,
-                                capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    # A whole bench kills the row with its first failure, so it stops there. The tests
+    # before it ran as in a full run, and the ones after it cannot change the verdict.
+    environment["PYTHONUNBUFFERED"] = "1"
+    result = watch(command_for(row["test"]), copy, environment, timeout,
+                   stop=not selected, ignore=known_issues())
+    if result is None:
         return row["id"], "timeout (no kill)"
-    (copy / "run.log").write_text(result.stdout + result.stderr)
-    output = result.stdout + result.stderr
+    if result.stopped:
+        (copy / "run.log").write_text(result.output + f"stopped: {result.stopped} failed\n")
+        return row["id"], "killed"
+    (copy / "run.log").write_text(result.output)
+    output = result.output
     if "BUILD FAILED" in output or "build failed" in output:
         return row["id"], "build error (no kill)"
     # With one named test the verdict is that test's own; the bench counts the tests it
@@ -114,15 +228,14 @@ def main():
     if WAIVED.exists():
         waived = {line.split("\t")[0] for line in WAIVED.read_text().splitlines()[1:] if line}
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(lambda row: run_one(row, args.timeout), rows))
+    results = run_rows(rows, args.jobs, args.timeout)
 
     killed = survived = other = 0
     for row in rows:
-        verdict = results[row["id"]]
+        verdict, seconds = results[row["id"]]
         if verdict == "survived" and row["id"] in waived:
             verdict = "survived, waived"
-        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}")
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{seconds:.0f} s")
         killed += verdict == "killed"
         survived += verdict == "survived"
         other += verdict not in ("killed", "survived", "survived, waived")
