@@ -204,7 +204,10 @@ and took each fault from a fixed list of operators. The table was committed befo
 run, and M08, M10 and M17 have left it because their lines are gone. ``make mutants``
 applies each row to a copy of the tree under ``build/mutants`` and runs its test. A
 mutant is killed when the test fails through its own checks, an assertion or the cycle
-watchdog, never through a build error or a wall-clock time-out. The results below are
+watchdog, never through a build error or a wall-clock time-out. A row that runs a whole
+bench stops at the bench's first failing test, which already kills it, and the first row
+of each bench builds before the bench's other rows so that they take its unchanged
+objects from ccache. The results below are
 from one ``make mutants`` run in ``.ci/run``, over 37 rows, 20 of them on control lines.
 
 .. csv-table:: Deliberate test bugs and their results (``make mutants``)
