@@ -4,6 +4,8 @@ switch
 bmc
 order
 reach
+path
+pathreach
 
 [options]
 links: mode prove
@@ -16,6 +18,11 @@ order: mode bmc
 order: depth 8
 reach: mode cover
 reach: depth 8
+path: mode bmc
+path: depth 13
+pathreach: mode cover
+pathreach: depth 15
+pathreach: vcd off
 
 [engines]
 links: smtbmc yices
@@ -23,6 +30,8 @@ switch: smtbmc yices
 bmc: abc bmc3
 order: abc bmc3
 reach: smtbmc yices
+path: abc bmc3
+pathreach: smtbmc boolector
 
 # Tasks links and switch replace every box by uk_box_abstract.sv, whose outputs are free
 # black boxes (uk_free) cut to free values and bound by the box contract.
@@ -34,6 +43,8 @@ switch: cutpoint -blackbox
 bmc: read_slang -DUK_NUM_PORTS=8 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
 order: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 -G CheckLinks=0 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
 reach: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
+path: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 -G SinglePath=1 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
+pathreach: read_slang -DUK_NUM_PORTS=8 -G FreeDeadMarks=0 -G SinglePath=1 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
 prep -top uk_fabric_formal
 
 [files]

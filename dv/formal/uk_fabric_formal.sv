@@ -6,6 +6,7 @@ module uk_fabric_formal
     parameter bit CheckLinks = 1'b1,
     parameter bit CheckPair = 1'b1,
     parameter bit FreeSwitch = 1'b0,
+    parameter bit SinglePath = 1'b0,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned StageM = LogPorts,
@@ -56,6 +57,83 @@ module uk_fabric_formal
 
   always_ff @(posedge clk_i) settle_q <= init_q;
 
+  // ENVIRONMENT
+  // With SinglePath the fabric sees constants instead of free inputs, so the build drops
+  // the logic they would drive. Only port 0 sends, on the data VC into one whole-network
+  // partition, with every stage-m box enabled, every stage-0 box in the path, no stage-m
+  // fault, dead mark or exchange request, link generations at zero, the worm watchdog
+  // off, every receiver popping and none blocked. Port 0 sends at most three flits, none
+  // poisoned and every one with good parity.
+  uk_flit_t [NumPorts-1:0]                  env_flit;
+  logic     [NumPorts-1:0]                  env_exchange;
+  logic     [NumPorts-1:0][NumVcs-1:0]      env_pop;
+  logic     [NumPorts-1:0][NumVcs-1:0]      env_blocked;
+  logic     [LogPorts:0][NumBoxes-1:0]      env_forced;
+  logic     [NumBoxes-1:0]                  env_stagem_enable;
+  logic     [NumBoxes-1:0]                  env_stage0_bypass;
+  logic     [NumBoxes-1:0]                  env_stagem_fault;
+  logic     [LogPorts:0][NumPorts-1:0]      env_dead;
+  logic     [NumPorts-1:0][GenWidth-1:0]    env_gen;
+  logic     [TimerWidth-1:0]                env_watchdog_limit;
+  logic     [AddrWidth-1:0]                 env_region_base;
+  logic     [AddrWidth-1:0]                 env_region_mask;
+  logic     [LogPorts-1:0]                  env_watch_port;
+  logic                                     env_watch_vc;
+
+  if (SinglePath) begin : g_single_path
+    logic [1:0] sent_q;
+
+    always_ff @(posedge clk_i) begin
+      if (init_q) begin
+        sent_q <= '0;
+      end else if (env_flit[0].valid) begin
+        sent_q <= sent_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      env_flit = '0;
+      env_flit[0] = tx_fabric_flit_i[0];
+      env_flit[0].valid = tx_fabric_flit_i[0].valid && (sent_q != '1);
+      env_flit[0].vc = 1'(VcData);
+      env_flit[0].poison = 1'b0;
+      env_flit[0].frame_parity = frame_parity(
+          1'(VcData), tx_fabric_flit_i[0].head, tx_fabric_flit_i[0].tail, 1'b0
+      );
+      env_flit[0].data_parity = odd_parity32(tx_fabric_flit_i[0].data);
+    end
+    assign env_exchange       = '0;
+    assign env_pop            = '1;
+    assign env_blocked        = '0;
+    assign env_forced         = '0;
+    assign env_stagem_enable  = '1;
+    assign env_stage0_bypass  = '0;
+    assign env_stagem_fault   = '0;
+    assign env_dead           = '0;
+    assign env_gen            = '0;
+    assign env_watchdog_limit = '0;
+    assign env_region_base    = '0;
+    assign env_region_mask    = '0;
+    assign env_watch_port     = '0;
+    assign env_watch_vc       = 1'(VcData);
+  end else begin : g_free
+    assign env_flit           = tx_fabric_flit_i;
+    assign env_exchange       = tx_fabric_exchange_i;
+    assign env_pop            = rx_pop_i;
+    assign env_blocked        = rx_blocked_i;
+    assign env_forced         = part_fabric_forced_i;
+    assign env_stagem_enable  = fault_fabric_stagem_enable_i;
+    assign env_stage0_bypass  = fault_fabric_stage0_bypass_i;
+    assign env_stagem_fault   = fault_fabric_stagem_fault_i;
+    assign env_dead           = fault_fabric_dead_i;
+    assign env_gen            = fault_fabric_gen_i;
+    assign env_watchdog_limit = csr_fabric_watchdog_limit_i;
+    assign env_region_base    = part_fabric_region_base_i;
+    assign env_region_mask    = part_fabric_region_mask_i;
+    assign env_watch_port     = watch_port_i;
+    assign env_watch_vc       = watch_vc_i;
+  end
+
   // DEVICE
   uk_link_rsp_t   [NumPorts-1:0]                    fabric_tx_rsp;
   logic           [NumPorts-1:0][  NumVcs-1:0]      fabric_tx_hold;
@@ -77,31 +155,31 @@ module uk_fabric_formal
   uk_fabric u_fabric (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_n),
-      .tx_fabric_flit_i            (tx_fabric_flit_i),
-      .tx_fabric_exchange_i        (tx_fabric_exchange_i),
+      .tx_fabric_flit_i            (env_flit),
+      .tx_fabric_exchange_i        (env_exchange),
       .fabric_tx_rsp_o             (fabric_tx_rsp),
       .fabric_tx_hold_o            (fabric_tx_hold),
       .fabric_tx_resync_o          (fabric_tx_resync),
       .fabric_rx_flit_o            (fabric_rx_flit),
       .rx_fabric_rsp_i             (rx_fabric_rsp),
-      .part_fabric_forced_i        (part_fabric_forced_i),
-      .fault_fabric_stagem_enable_i(fault_fabric_stagem_enable_i),
-      .fault_fabric_stage0_bypass_i(fault_fabric_stage0_bypass_i),
-      .fault_fabric_dead_i         (fault_fabric_dead_i),
-      .fault_fabric_stagem_fault_i (fault_fabric_stagem_fault_i),
-      .fault_fabric_gen_i          (fault_fabric_gen_i),
+      .part_fabric_forced_i        (env_forced),
+      .fault_fabric_stagem_enable_i(env_stagem_enable),
+      .fault_fabric_stage0_bypass_i(env_stage0_bypass),
+      .fault_fabric_dead_i         (env_dead),
+      .fault_fabric_stagem_fault_i (env_stagem_fault),
+      .fault_fabric_gen_i          (env_gen),
       .fabric_fault_stale_o        (fabric_fault_stale),
       .fabric_all_stagem_active_o  (fabric_all_stagem_active),
       .fabric_all_stage0_active_o  (fabric_all_stage0_active),
       .fabric_fault_switch_done_o  (fabric_fault_switch_done),
-      .csr_fabric_watchdog_limit_i (csr_fabric_watchdog_limit_i),
+      .csr_fabric_watchdog_limit_i (env_watchdog_limit),
       .fabric_fault_event_o        (fabric_fault_event),
       .fabric_fault_inject_event_o (fabric_fault_inject_event),
       .fabric_fault_eject_event_o  (fabric_fault_eject_event),
       .fabric_csr_firewall_o       (fabric_csr_firewall),
       .fabric_csr_overflow_o       (fabric_csr_overflow),
-      .part_fabric_region_base_i   (part_fabric_region_base_i),
-      .part_fabric_region_mask_i   (part_fabric_region_mask_i),
+      .part_fabric_region_base_i   (env_region_base),
+      .part_fabric_region_mask_i   (env_region_mask),
       .fabric_part_drained_o       (fabric_part_drained),
       .fabric_part_mcast_present_o (fabric_part_mcast_present)
   );
@@ -112,23 +190,23 @@ module uk_fabric_formal
   // switch sequences run. Dead marks are free at every level that has them.
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
-      assume (part_fabric_forced_i == $past(part_fabric_forced_i));
+      assume (env_forced == $past(env_forced));
       if (!FreeSwitch) begin
-        assume (fault_fabric_stagem_enable_i == $past(fault_fabric_stagem_enable_i));
-        assume (fault_fabric_stage0_bypass_i == $past(fault_fabric_stage0_bypass_i));
-        assume (fault_fabric_stagem_fault_i == $past(fault_fabric_stagem_fault_i));
+        assume (env_stagem_enable == $past(env_stagem_enable));
+        assume (env_stage0_bypass == $past(env_stage0_bypass));
+        assume (env_stagem_fault == $past(env_stagem_fault));
       end
       assume (watch_first_i == $past(watch_first_i));
       assume (watch_second_i == $past(watch_second_i));
-      assume (watch_port_i == $past(watch_port_i));
-      assume (watch_vc_i == $past(watch_vc_i));
+      assume (env_watch_port == $past(env_watch_port));
+      assume (env_watch_vc == $past(env_watch_vc));
     end
   end
 
   always_comb begin
-    assume (fault_fabric_dead_i[0] == '0);
+    assume (env_dead[0] == '0);
     if (!FreeDeadMarks) begin
-      assume (fault_fabric_dead_i == '0);
+      assume (env_dead == '0);
     end
     assume (watch_first_i != '0 && watch_second_i != '0 && watch_first_i != watch_second_i);
   end
@@ -156,7 +234,7 @@ module uk_fabric_formal
             port_count_q[port][vc] <= CreditWidth'(depth_of(vc));
           end else begin
             port_count_q[port][vc] <= port_count_q[port][vc] -
-                CreditWidth'(tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == 1'(vc))) +
+                CreditWidth'(env_flit[port].valid && (env_flit[port].vc == 1'(vc))) +
                 CreditWidth'(fabric_tx_rsp[port].credit[vc]);
           end
         end
@@ -173,7 +251,7 @@ module uk_fabric_formal
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned vc = 0; vc < NumVcs; vc++) begin
         port_credits[port][vc] = port_count_q[port][vc] -
-            CreditWidth'(tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == 1'(vc)));
+            CreditWidth'(env_flit[port].valid && (env_flit[port].vc == 1'(vc)));
       end
     end
   end
@@ -186,8 +264,8 @@ module uk_fabric_formal
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
         for (int unsigned vc = 0; vc < NumVcs; vc++) begin
-          if (tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == 1'(vc))) begin
-            port_worm_q[port][vc] <= !tx_fabric_flit_i[port].tail;
+          if (env_flit[port].valid && (env_flit[port].vc == 1'(vc))) begin
+            port_worm_q[port][vc] <= !env_flit[port].tail;
           end
         end
       end
@@ -197,7 +275,7 @@ module uk_fabric_formal
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       uk_flit_t flit;
-      flit = tx_fabric_flit_i[port];
+      flit = env_flit[port];
       if (init_q || settle_q || fabric_tx_resync[port] || port_resync_q[port]) begin
         assume (!flit.valid);
       end
@@ -219,10 +297,10 @@ module uk_fabric_formal
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned vc = 0; vc < NumVcs; vc++) begin
         rx_push[port][vc] = fabric_rx_flit[port].valid && (fabric_rx_flit[port].vc == 1'(vc));
-        rx_pop[port][vc] = (rx_count_q[port][vc] != '0) && rx_pop_i[port][vc];
+        rx_pop[port][vc] = (rx_count_q[port][vc] != '0) && env_pop[port][vc];
         rx_fabric_rsp[port].credit[vc] = rx_credit_q[port][vc];
         rx_fabric_rsp[port].empty[vc] = rx_count_q[port][vc] == '0;
-        rx_fabric_rsp[port].blocked[vc] = rx_blocked_i[port][vc];
+        rx_fabric_rsp[port].blocked[vc] = env_blocked[port][vc];
       end
     end
   end
@@ -250,7 +328,7 @@ module uk_fabric_formal
   logic [StageM:0][NumPorts-1:0] dead_q;
 
   always_ff @(posedge clk_i) begin
-    dead_q <= fault_fabric_dead_i;
+    dead_q <= env_dead;
   end
 
   for (genvar level = 0; level <= StageM; level++) begin : g_level
@@ -305,7 +383,7 @@ module uk_fabric_formal
 
       // Level 0 and the stage-0 side of level 1 exist only with that box in the path.
       always_comb begin
-        link_live = !fault_fabric_dead_i[level][label] && !dead_q[level][label] &&
+        link_live = !env_dead[level][label] && !dead_q[level][label] &&
             !sender_resync && !sender_resync_q;
         if (level == 0) begin
           link_live = link_live && fabric_all_stage0_active[Box];
@@ -397,11 +475,11 @@ module uk_fabric_formal
       uk_header_t header;
       assign flit = u_fabric.link_flit[stage][label];
       assign header = uk_header_t'(flit.data);
-      assign forced_head[stage][label] = part_fabric_forced_i[stage][box_of(
+      assign forced_head[stage][label] = env_forced[stage][box_of(
           stage, label
       )] && flit.valid && flit.head;
       always_comb begin
-        if (CheckLinks && !init_q && part_fabric_forced_i[stage][box_of(
+        if (CheckLinks && !init_q && env_forced[stage][box_of(
                 stage, label
             )] && flit.valid && flit.head) begin
           assert (header.source[stage] == 1'(label >> stage));
@@ -427,17 +505,17 @@ module uk_fabric_formal
   always_comb begin
     for (int unsigned index = 0; index < 2; index++) begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        if (tx_fabric_flit_i[port].valid && (tx_fabric_flit_i[port].vc == watch_vc_i) &&
-            (tx_fabric_flit_i[port].data == watch_data[index])) begin
-          assume (LogPorts'(port) == watch_port_i);
+        if (env_flit[port].valid && (env_flit[port].vc == env_watch_vc) &&
+            (env_flit[port].data == watch_data[index])) begin
+          assume (LogPorts'(port) == env_watch_port);
           assume (!injected_q[index]);
         end
       end
-      watch_inject[index] = tx_fabric_flit_i[watch_port_i].valid &&
-          (tx_fabric_flit_i[watch_port_i].vc == watch_vc_i) &&
-          (tx_fabric_flit_i[watch_port_i].data == watch_data[index]);
+      watch_inject[index] = env_flit[env_watch_port].valid &&
+          (env_flit[env_watch_port].vc == env_watch_vc) &&
+          (env_flit[env_watch_port].data == watch_data[index]);
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        arrive[index][port] = fabric_rx_flit[port].valid && (fabric_rx_flit[port].vc == watch_vc_i) &&
+        arrive[index][port] = fabric_rx_flit[port].valid && (fabric_rx_flit[port].vc == env_watch_vc) &&
             (fabric_rx_flit[port].data == watch_data[index]);
       end
     end
@@ -453,15 +531,15 @@ module uk_fabric_formal
       watch_header_q <= '0;
       delivered_q    <= '0;
     end else begin
-      if (tx_fabric_flit_i[watch_port_i].valid && tx_fabric_flit_i[watch_port_i].head &&
-          (tx_fabric_flit_i[watch_port_i].vc == watch_vc_i)) begin
-        worm_header_q <= uk_header_t'(tx_fabric_flit_i[watch_port_i].data);
+      if (env_flit[env_watch_port].valid && env_flit[env_watch_port].head &&
+          (env_flit[env_watch_port].vc == env_watch_vc)) begin
+        worm_header_q <= uk_header_t'(env_flit[env_watch_port].data);
       end
       for (int unsigned index = 0; index < 2; index++) begin
         if (watch_inject[index]) begin
           injected_q[index] <= 1'b1;
-          watch_header_q[index] <= tx_fabric_flit_i[watch_port_i].head ?
-              uk_header_t'(tx_fabric_flit_i[watch_port_i].data) : worm_header_q;
+          watch_header_q[index] <= env_flit[env_watch_port].head ?
+              uk_header_t'(env_flit[env_watch_port].data) : worm_header_q;
         end
         delivered_q[index] <= delivered_q[index] | arrive[index];
       end
@@ -499,7 +577,7 @@ module uk_fabric_formal
       for (int unsigned upper = stage + 1; upper < LogPorts; upper++) begin
         label[upper] = dest_port[upper];
       end
-      if (part_fabric_forced_i[stage][box_of(
+      if (env_forced[stage][box_of(
               stage, label
           )] && (dest_port[stage] != source[stage])) begin
         ok = 1'b0;
@@ -510,8 +588,8 @@ module uk_fabric_formal
 
   logic [1:0] watch_exchange;
 
-  assign watch_exchange[0] = fabric_all_stagem_active[watch_port_i>>1] && watch_header_q[0].path;
-  assign watch_exchange[1] = fabric_all_stagem_active[watch_port_i>>1] && watch_header_q[1].path;
+  assign watch_exchange[0] = fabric_all_stagem_active[env_watch_port>>1] && watch_header_q[0].path;
+  assign watch_exchange[1] = fabric_all_stagem_active[env_watch_port>>1] && watch_header_q[1].path;
 
   always_comb begin
     if (CheckPair && !init_q) begin
@@ -522,12 +600,12 @@ module uk_fabric_formal
             assert (!delivered_q[index][port]);
             assert (reaches(
                 watch_header_q[index],
-                watch_vc_i,
-                watch_port_i,
+                env_watch_vc,
+                env_watch_port,
                 watch_exchange[index],
                 LogPorts'(port)
             ));
-            assert (in_partition(watch_port_i, watch_exchange[index], LogPorts'(port)));
+            assert (in_partition(env_watch_port, watch_exchange[index], LogPorts'(port)));
           end
         end
       end
@@ -536,10 +614,74 @@ module uk_fabric_formal
           assert (!delivered_q[1][port]);
         end
       end
-      cover (arrive[0] != '0);
-      if (!FreeDeadMarks) begin
+      if (!SinglePath) begin
+        cover (arrive[0] != '0);
+      end
+      if (!FreeDeadMarks && !SinglePath) begin
         cover ((arrive[1] & delivered_q[0]) != '0);
       end
+    end
+  end
+
+  // Two-flit worm through every stage
+  // The first watched word is the tail right behind its head. Its arrival counts once
+  // the stage-m box of its source and the stage-0 box of its egress port are in the
+  // path, and the cover waits for every sender's credits to be home again.
+  logic watch_head_last_q;
+  logic worm_two_q;
+  logic worm_through_q;
+  logic worm_through;
+  logic credits_home;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      watch_head_last_q <= 1'b0;
+      worm_two_q        <= 1'b0;
+      worm_through_q    <= 1'b0;
+    end else begin
+      if (env_flit[env_watch_port].valid &&
+          (env_flit[env_watch_port].vc == env_watch_vc)) begin
+        watch_head_last_q <= env_flit[env_watch_port].head &&
+            !env_flit[env_watch_port].tail;
+      end
+      if (watch_inject[0]) begin
+        worm_two_q <= watch_head_last_q && env_flit[env_watch_port].tail &&
+            !env_flit[env_watch_port].head;
+      end
+      worm_through_q <= worm_through_q || worm_through;
+    end
+  end
+
+  always_comb begin
+    worm_through = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (arrive[0][port] && fabric_rx_flit[port].tail && worm_two_q &&
+          fabric_all_stagem_active[env_watch_port>>1] && fabric_all_stage0_active[port>>1]) begin
+        worm_through = 1'b1;
+      end
+    end
+    credits_home = 1'b1;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+        if (port_count_q[port][vc] != CreditWidth'(depth_of(vc))) credits_home = 1'b0;
+      end
+    end
+  end
+
+  logic [StageM:0][NumPorts-1:0][NumVcs-1:0] link_home;
+
+  for (genvar level = 0; level <= StageM; level++) begin : g_home
+    for (genvar label = 0; label < NumPorts; label++) begin : g_label
+      for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+        assign link_home[level][label][vc] =
+            g_level[level].g_label[label].sender_count[vc] == CreditWidth'(depth_of(vc));
+      end
+    end
+  end
+
+  always_comb begin
+    if (SinglePath && !init_q) begin
+      cover (worm_through_q && credits_home && (link_home == '1));
     end
   end
 
@@ -569,7 +711,9 @@ module uk_fabric_formal
 
   always_comb begin
     if (CheckLinks && !init_q) begin
-      cover (forced_head != '0);
+      if (!SinglePath) begin
+        cover (forced_head != '0);
+      end
       if (FreeSwitch) begin
         cover (stagem_link_seen != '0);
         cover (stage0_link_seen != '0);
