@@ -64,21 +64,21 @@ module uk_fabric_formal
   // fault, dead mark or exchange request, link generations at zero, the worm watchdog
   // off, every receiver popping and none blocked. Port 0 sends at most three flits, none
   // poisoned and every one with good parity.
-  uk_flit_t [NumPorts-1:0]                  env_flit;
-  logic     [NumPorts-1:0]                  env_exchange;
-  logic     [NumPorts-1:0][NumVcs-1:0]      env_pop;
-  logic     [NumPorts-1:0][NumVcs-1:0]      env_blocked;
-  logic     [LogPorts:0][NumBoxes-1:0]      env_forced;
-  logic     [NumBoxes-1:0]                  env_stagem_enable;
-  logic     [NumBoxes-1:0]                  env_stage0_bypass;
-  logic     [NumBoxes-1:0]                  env_stagem_fault;
-  logic     [LogPorts:0][NumPorts-1:0]      env_dead;
-  logic     [NumPorts-1:0][GenWidth-1:0]    env_gen;
-  logic     [TimerWidth-1:0]                env_watchdog_limit;
-  logic     [AddrWidth-1:0]                 env_region_base;
-  logic     [AddrWidth-1:0]                 env_region_mask;
-  logic     [LogPorts-1:0]                  env_watch_port;
-  logic                                     env_watch_vc;
+  uk_flit_t [  NumPorts-1:0]               env_flit;
+  logic     [  NumPorts-1:0]               env_exchange;
+  logic     [  NumPorts-1:0][  NumVcs-1:0] env_pop;
+  logic     [  NumPorts-1:0][  NumVcs-1:0] env_blocked;
+  logic     [    LogPorts:0][NumBoxes-1:0] env_forced;
+  logic     [  NumBoxes-1:0]               env_stagem_enable;
+  logic     [  NumBoxes-1:0]               env_stage0_bypass;
+  logic     [  NumBoxes-1:0]               env_stagem_fault;
+  logic     [    LogPorts:0][NumPorts-1:0] env_dead;
+  logic     [  NumPorts-1:0][GenWidth-1:0] env_gen;
+  logic     [TimerWidth-1:0]               env_watchdog_limit;
+  logic     [ AddrWidth-1:0]               env_region_base;
+  logic     [ AddrWidth-1:0]               env_region_mask;
+  logic     [  LogPorts-1:0]               env_watch_port;
+  logic                                    env_watch_vc;
 
   if (SinglePath) begin : g_single_path
     logic [1:0] sent_q;
@@ -97,9 +97,8 @@ module uk_fabric_formal
       env_flit[0].valid = tx_fabric_flit_i[0].valid && (sent_q != '1);
       env_flit[0].vc = 1'(VcData);
       env_flit[0].poison = 1'b0;
-      env_flit[0].frame_parity = frame_parity(
-          1'(VcData), tx_fabric_flit_i[0].head, tx_fabric_flit_i[0].tail, 1'b0
-      );
+      env_flit[0].frame_parity =
+          frame_parity(1'(VcData), tx_fabric_flit_i[0].head, tx_fabric_flit_i[0].tail, 1'b0);
       env_flit[0].data_parity = odd_parity32(tx_fabric_flit_i[0].data);
     end
     assign env_exchange       = '0;
@@ -577,9 +576,7 @@ module uk_fabric_formal
       for (int unsigned upper = stage + 1; upper < LogPorts; upper++) begin
         label[upper] = dest_port[upper];
       end
-      if (env_forced[stage][box_of(
-              stage, label
-          )] && (dest_port[stage] != source[stage])) begin
+      if (env_forced[stage][box_of(stage, label)] && (dest_port[stage] != source[stage])) begin
         ok = 1'b0;
       end
     end
@@ -639,10 +636,8 @@ module uk_fabric_formal
       worm_two_q        <= 1'b0;
       worm_through_q    <= 1'b0;
     end else begin
-      if (env_flit[env_watch_port].valid &&
-          (env_flit[env_watch_port].vc == env_watch_vc)) begin
-        watch_head_last_q <= env_flit[env_watch_port].head &&
-            !env_flit[env_watch_port].tail;
+      if (env_flit[env_watch_port].valid && (env_flit[env_watch_port].vc == env_watch_vc)) begin
+        watch_head_last_q <= env_flit[env_watch_port].head && !env_flit[env_watch_port].tail;
       end
       if (watch_inject[0]) begin
         worm_two_q <= watch_head_last_q && env_flit[env_watch_port].tail &&
@@ -674,7 +669,9 @@ module uk_fabric_formal
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
       for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
         assign link_home[level][label][vc] =
-            g_level[level].g_label[label].sender_count[vc] == CreditWidth'(depth_of(vc));
+            g_level[level].g_label[label].sender_count[vc] == CreditWidth'(depth_of(
+            vc
+        ));
       end
     end
   end
