@@ -339,17 +339,24 @@ Results
    watched pair: order per egress port, ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 7 cycles from reset, "vacuous (the second word cannot reach a port by cycle 6)", in ``bmc``
    "watched pair, all four checks, with no dead mark", ``uk_fabric``, "8 ports, 16 boxes", abc bmc3, 8 cycles from reset, "no counterexample, order cover hit at cycle 7", "210 s (task ``order``)"
    reachability covers, ``uk_fabric``, "8 ports, 16 boxes", smtbmc yices, "8 cycles, no dead mark", all reached by cycle 7, "161 s (task ``reach``)"
+   "credit conservation on every link, switch states, watched pair (once per port, reachable ports, partition, order), one source with stage m and stage 0 in the path", ``uk_fabric``, "8 ports, 16 boxes, port 0 sends at most three flits, one partition, every stage-m box enabled, no bypass, fault or dead mark", abc bmc3, 13 cycles from reset, no counterexample, "96 s (task ``path``)"
+   "cover: a two-flit worm's tail through an enabled stage-m box and an in-path stage-0 box, every credit home", ``uk_fabric``, "same as ``path``", smtbmc boolector, 15 cycles, reached at cycle 14, "135 s (task ``pathreach``)"
 
 The whole target took 7 min 10 s under ``taskset -c 2,3`` on a machine with a load
-average of 18 to 25. The box's ``delivery`` task uses k = 5 so that a fault within four
+average of 18 to 25, before ``path`` and ``pathreach`` (231 s more on one core at a load
+of 23) were added. The box's ``delivery`` task uses k = 5 so that a fault within four
 cycles of reset shows as a counterexample rather than as a failed induction step.
 
 Credit conservation and the partition boundary on the fabric are proved unbounded by
 composition. The watched pair's delivery and order are not: the box contract has no rule
 about flit data, so the abstract fabric cannot carry the pair. Within 7 cycles (8 with
 no dead mark) a concrete packet reaches a port only through bypassed stage-m and stage-0
-boxes. Delivery and order across the fabric rest on the box proofs, the box checker on
-all 224 boxes in every top-level test, and the tests.
+boxes. Tasks ``path`` and ``pathreach`` constrain the fabric to one source and fixed
+enables so that a two-flit worm crosses all four stages, stage m and stage 0 in the path,
+and its credits come home at cycle 14. Their assertions reach 13 cycles, one short of
+that cover. Delivery and order across the fabric with free enables, dead marks and
+partitions rest on the box proofs, the box checker on all 224 boxes in every top-level
+test, and the tests.
 
 In simulation each checker covers the antecedent of each of its implications. The counts
 below are summed over every instance, from passing runs of the coverage build.

@@ -119,6 +119,7 @@ Coverage and proofs (`doc/verification.rst`):
 | exactly-once and in-order delivery and the firewall, one `uk_box` (`make formal`) | proved | proved, unbounded (k-induction, k = 5, with helper invariants) |
 | credit conservation and the partition boundary on the fabric at 8 ports (`make formal`) | proved | proved, unbounded (k-induction, k = 4, each box replaced by its proved contract, with switch enables, faults, bypasses and dead marks free) |
 | exactly-once, in-order delivery of a watched pair across the fabric at 8 ports (`make formal`) | proved | bounded: 7 cycles with free dead marks, 8 cycles for order with dead marks low, through bypassed stage-m and stage-0 boxes only |
+| a two-flit worm through all four stages of the fabric at 8 ports, stage m and stage 0 in the path (`make formal`) | crosses with its credits returned | one source, fixed enables, no fault: credits, delivery and order checked for 13 cycles, the tail's crossing with every credit home covered at cycle 14 |
 | mutants (`make mutants`, deliberate test bugs) | every one killed, at most two waived with a reason | 35 of 37 killed, M14 and M31 waived as equivalent (`doc/verification.rst`) |
 
 Synthesis figures per unit are in `doc/synthesis.rst` (`make synth`, unit by unit, before
@@ -172,7 +173,9 @@ Failing tests (`dv/known_issues.txt`): none at this landing.
 Not built yet:
 - The watched pair's exactly-once, in-order delivery across the fabric is proved only to
   7 cycles (8 for order with every dead mark low), so it reaches an egress port only
-  through bypassed stage-m and stage-0 boxes. The box contract that carries credit
+  through bypassed stage-m and stage-0 boxes. A second task that crosses stage m and
+  stage 0 holds one source, fixed enables and no fault, and its assertions reach 13
+  cycles, one short of its cover of the worm's credits coming home. The box contract that carries credit
   conservation and the partition boundary to the fabric has no rule about flit data, so
   the abstract fabric cannot carry the pair. Delivery and order across the fabric rest on
   the unbounded box proofs, the box checker on all 224 boxes in simulation and the tests
