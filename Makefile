@@ -90,7 +90,7 @@ coverage:
 # two cores. Every task must end in PASS, so a counterexample, an undecided proof, an
 # error or a missing tool fails the target. Run folders and logs are kept in build/formal.
 # The RTL file lists of the tasks are dv/formal/uk_box_rtl.f and uk_fabric_rtl.f.
-FORMAL_LANES := "uk_fabric:links uk_fabric:bmc uk_fabric:order" "uk_box:credits uk_box:delivery uk_box:contract uk_box:reach uk_fabric:switch uk_fabric:reach uk_fabric:path uk_fabric:pathreach"
+FORMAL_LANES := "uk_fabric:links uk_fabric:bmc uk_fabric:order uk_fabric:reach" "uk_box:credits uk_box:delivery uk_box:contract uk_box:reach uk_fabric:switch uk_fabric:path uk_fabric:pathreach"
 
 formal:
 	rm -rf build/formal && mkdir -p build/formal
