@@ -25,7 +25,7 @@ export VERILOG_DEFINES  = -D UK_SRAM_MACRO -D UK_NUM_PORTS=$(NUM_PORTS)
 export VERILOG_TOP_PARAMS = $(if $(BOX_STAGE),Stage $(BOX_STAGE))
 export SDC_FILE         = $(SYN_DIR)/uk_min.sdc
 export SYNTH_BLACKBOXES = $(BLACKBOXES)
-export SYNTH_NETLIST_FILES = $(NETLISTS)
+export SYNTH_NETLIST_FILES = $(if $(filter block,$(HARDENED_BOX_ROLE)),,$(NETLISTS))
 export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/blackboxes.tcl
 
 # SYNTHESIS
@@ -50,7 +50,8 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 # the flow's block mechanism and places it for every box. The flow runs that box from
 # block.mk, which is this file under a second name, with DESIGN_NAME set to uk_box. The
 # box run adds the typical corner, because synthesis of the fabric reads the block's
-# typical view.
+# typical view. The flow hands its command line to the box run, so the box run drops
+# NETLISTS and synthesizes the box from the RTL.
 FABRIC_BOX := $(and $(LAYOUT),$(filter uk_fabric,$(UNIT)))
 export BLOCKS = $(if $(and $(FABRIC_BOX),$(filter uk_fabric,$(DESIGN_NAME))),uk_box)
 export HARDENED_BOX_ROLE = $(if $(FABRIC_BOX),$(if $(filter uk_box,$(DESIGN_NAME)),block,top))
