@@ -83,3 +83,11 @@ for summary in "$repo_dir"/build/syn/*/reports/ihp-sg13g2/*/base/synth_summary.t
     "$(value slow_setup_in_to_reg_ns)" "$(value slow_setup_reg_to_out_ns)" \
     "$minutes" "$peak_gb"
 done
+
+# PATHS BETWEEN UNITS IN THE STITCHED BLOCK
+# Slack, entry pins, startpoint and endpoint of the worst path into each unit
+stitched=$repo_dir/build/syn/uk_min_stitched/reports/ihp-sg13g2/uk_min_n64/base/synth_summary.txt
+if [[ -f $stitched ]]; then
+  echo
+  sed -n 's/^between_units_//p' "$stitched"
+fi
