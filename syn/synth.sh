@@ -58,10 +58,11 @@ if [[ -n $blackboxes || -n $gates ]]; then
   exit 0
 fi
 
+# The whole flow is one make call. A run from NETLISTS has no canonicalized netlist, so
+# make takes its synthesis as out of date in every call, and a call per step would
+# repeat every earlier step.
 if [[ -n $layout ]]; then
-  for step in synth floorplan place cts route finish; do
-    "${timed[@]}" "${flow[@]}" $step
-  done
+  "${timed[@]}" "${flow[@]}" finish
   "${timed[@]}" "${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=6_timing
 
   # The box block of a fabric run is timed the same way, as the flow builds it.
