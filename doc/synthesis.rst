@@ -272,15 +272,22 @@ listed with the step they had reached, and none of them has a figure.
 
 * ``uk_ni_tx`` at 64 ports with its two SRAM macros: at the end of global routing.
 * ``uk_part_ctl`` at 64 ports: in detailed routing, first iteration.
-* The fabric at 16 ports, above the box block: in global placement. Its die is 5.04 mm
-  on a side for 13,260 cells of its own and the 40 boxes.
+* The fabric at 16 ports, above the box block: in placement (third run). Its die is 5.04 mm on a
+  side for 13,260 cells of its own and the 40 boxes.
 * ``uk_csr`` at 64 ports, ``uk_fault_mgr`` at 16 ports, ``uk_box`` at 64 ports and
   ``uk_ni_rx``: not started, because they queue behind the runs above.
 
-The first fabric run stopped after 13 s, because the flow hands its command line to the
-box run, so the box run took the fabric netlist from ``NETLISTS`` and found no
-``uk_box`` module in it. ``syn/config.mk`` now drops ``NETLISTS`` for the box run, and
-the fabric was started again.
+The fabric run was started three times on this revision.
+
+* The first stopped after 13 s. The flow hands its command line to the box run, so the
+  box run took the fabric netlist from ``NETLISTS`` and found no ``uk_box`` module in
+  it. ``syn/config.mk`` now drops ``NETLISTS`` for the box run.
+* The second built the box block, which signed off. A run from ``NETLISTS`` has no
+  canonicalized netlist, though, so make took its synthesis as out of date in every
+  call, and each step of ``syn/synth.sh`` repeated every earlier one. It was stopped
+  while its routing step placed the fabric for the third time. ``syn/synth.sh`` now
+  runs the whole flow in one make call.
+* The third reuses the box block.
 
 Two units were laid out only on the earlier revision ``c683124``, with the same flow
 settings, and both signed off. Their RTL has not changed since, apart from the package,
