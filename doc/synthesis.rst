@@ -124,8 +124,11 @@ constraint file applies, with ``rst_ni`` as a false path because the design is
 must have a Liberty cell, and no module name may repeat across the netlists, or the step
 fails.
 
-The stitched netlist has 3,093,314 cells, 128 macros and 58.85 mm2 before placement. It
-was timed in 13 minutes at 12.2 GB peak on two threads.
+The figures below come from ``syn/synth_units.sh block`` on the unit netlists of the
+``make synth`` run above, because the stitching step was added while that run was going.
+The stitched netlist has 3,093,314 cells, 128 macros and 58.85 mm2 before placement,
+which is the sum of the unit runs times their instance counts. It was timed in 13
+minutes at 12.2 GB peak on two threads.
 
 ============ ======== ========
 check        slow     fast
@@ -267,7 +270,7 @@ the flow's steps.
 * The reset tree is buffered to a fanout of 8, and recovery keeps 7.78 ns at the slow
   corner with the 2.5 ns input budget on ``rst_ni``.
 
-The other runs of this revision had not finished when the session closed. They are
+The other runs of this revision had not finished when this note was written. They are
 listed with the step they had reached, and none of them has a figure.
 
 * ``uk_ni_tx`` at 64 ports with its two SRAM macros: at the end of global routing.
