@@ -126,8 +126,8 @@ fails.
 
 The figures below come from ``syn/synth_units.sh block`` on the unit netlists of the
 ``make synth`` run above, because the stitching step was added while that run was going.
-The stitched netlist has 3,093,314 cells, 128 macros and 58.85 mm2 before placement,
-which is the sum of the unit runs times their instance counts. It was timed in 13
+The stitched netlist has 3,093,314 cells, 128 macros and 58.85 mm2 before placement.
+The cell count equals the unit runs times their instance counts. It was timed in 13
 minutes at 12.2 GB peak on two threads.
 
 ============ ======== ========
