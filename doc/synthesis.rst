@@ -273,10 +273,11 @@ the flow's steps.
 The other runs of this revision had not finished when this note was written. They are
 listed with the step they had reached, and none of them has a figure.
 
-* ``uk_ni_tx`` at 64 ports with its two SRAM macros: at the end of global routing.
+* ``uk_ni_tx`` at 64 ports with its two SRAM macros: in detailed routing, first
+  iteration.
 * ``uk_part_ctl`` at 64 ports: in detailed routing, first iteration.
-* The fabric at 16 ports, above the box block: in placement (third run). Its die is 5.04 mm on a
-  side for 13,260 cells of its own and the 40 boxes.
+* The fabric at 16 ports, above the box block: in global routing (third run). Its die
+  is 5.04 mm on a side for 13,260 cells of its own and the 40 boxes.
 * ``uk_csr`` at 64 ports, ``uk_fault_mgr`` at 16 ports, ``uk_box`` at 64 ports and
   ``uk_ni_rx``: not started, because they queue behind the runs above.
 
