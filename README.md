@@ -122,29 +122,42 @@ Coverage and proofs (`doc/verification.rst`):
 | a two-flit worm through all four stages of the fabric at 8 ports, stage m and stage 0 in the path (`make formal`) | crosses with its credits returned | one source, fixed enables, no fault: credits, delivery and order checked for 13 cycles, the tail's crossing with every credit home covered at cycle 14 |
 | mutants (`make mutants`, deliberate test bugs) | every one killed, at most two waived with a reason | 35 of 37 killed, M14 and M31 waived as equivalent (`doc/verification.rst`) |
 
-Synthesis figures per unit are in `doc/synthesis.rst` (`make synth`, unit by unit, before
-placement, on the revision before the fixes of this landing):
+Synthesis figures are in `doc/synthesis.rst` (`make synth`, unit by unit before
+placement, then the unit netlists stitched into one netlist of the block at 64 ports and
+timed in OpenSTA):
 
 | figure | target | measured |
 |---|---|---|
-| worst setup slack, slow corner (1.08 V, 125 C) | at least 0 at 12.5 ns | 1.62 ns (`uk_fault_mgr`) |
-| worst setup slack, fast corner | at least 0 at 12.5 ns | 6.46 ns |
-| worst hold slack, slow / fast corner | at least 0 | -0.66 / -0.24 ns at the transmitters' SRAM pins, -0.09 ns at outputs, left to hold buffering after clock-tree synthesis |
-| cells, area, macros (sum of the unit runs) | | about 2.98 million cells, 56.2 mm², 128 SRAM macros |
+| worst setup slack of a unit run, slow corner (1.08 V, 125 C) (`make synth`) | at least 0 at 12.5 ns | 1.93 ns (`uk_fault_mgr`) |
+| worst setup slack of a unit run, fast corner (`make synth`) | at least 0 at 12.5 ns | 6.60 ns (`uk_fault_mgr`) |
+| worst hold slack of a unit run, slow / fast (`make synth`) | at least 0 | -0.66 / -0.24 ns at the transmitters' SRAM pins, -0.09 ns at outputs, left to hold buffering after clock-tree synthesis |
+| whole block stitched from the unit netlists at 64 ports, setup slow / fast (`make synth`, OpenSTA) | at least 0 at 12.5 ns | -10.65 / 2.50 ns before buffering: paths between units miss into `uk_ni_tx` (-10.65), `uk_csr` (-6.82) and `uk_fabric` (-0.91) on nets with hundreds of loads |
+| whole block, hold slow / fast (`make synth`) | at least 0 | -0.66 / -0.24 ns, at the SRAM pins only |
+| cells, area, macros of the stitched block (`make synth`) | | 3,093,314 cells, 58.85 mm², 128 SRAM macros (timed in 13 min at 12.2 GB) |
 
-Layout (`make pnr`, `doc/synthesis.rst`, Layout), on the revision before the fixes of this
-landing. Every net routed with no router DRC violation, setup, hold, recovery and removal
-met at both corners with the reset tree buffered:
+Layout (`make pnr`, `doc/synthesis.rst`, Layout). A met row has every net routed with no
+router DRC violation, and setup, hold, recovery and removal met at both corners with the
+reset tree buffered:
 
-| unit | ports | cells | area (um²) | utilization | setup slow / fast (ns) | hold slow / fast (ns) | run (min) |
-|---|---|---|---|---|---|---|---|
-| `uk_box` (`stage_i` live) | 64 | 5,287 | 90,539 | 44.6% | 2.53 / 6.60 | 0.44 / 0.19 | 75 |
-| `uk_ni_rx` | 64 | 5,323 | 121,460 | 43.7% | 4.21 / 6.95 | 0.47 / 0.19 | 64 |
-| `uk_box`, the block hardened for the fabric | 16 | 5,220 | 89,377 | 44.6% | 2.13 / 6.65 | 0.39 / 0.17 | 65 |
+| unit | ports | cells | area (um²) | utilization | setup slow / fast (ns) | hold slow / fast (ns) | run (min) | result |
+|---|---|---|---|---|---|---|---|---|
+| `uk_box`, the block hardened for the fabric | 16 | 5,220 | 89,377 | 44.6% | 2.13 / 6.65 | 0.39 / 0.17 | 76 | met |
+| `uk_ni_tx` with two SRAM macros | 64 | | | | | | | not finished (first iteration of detailed routing) |
+| `uk_part_ctl` | 64 | | | | | | | not finished (first iteration of detailed routing) |
+| `uk_fabric` above its box blocks | 16 | | | | | | | not finished (global routing) |
+| `uk_csr`, `uk_fault_mgr` (16 ports), `uk_box` (64 ports), `uk_ni_rx` | | | | | | | | not started on this revision |
 
-The gate-level checks passed on the block's netlist at 8 ports (`make pnr`, last step):
-from X in Icarus every control output is known after reset, and a link fault under 60%
-load recovered within 226 cycles with every delivery checked against the model.
+On an earlier revision whose box and receiver RTL differs from this one only in the
+package, `uk_box` at 64 ports (5,287 cells, setup 2.53 / 6.60 ns, hold 0.44 / 0.19 ns,
+75 min) and `uk_ni_rx` (5,323 cells, setup 4.21 / 6.95 ns, hold 0.47 / 0.19 ns, 64 min)
+signed off in `make pnr`. They were not laid out again.
+
+The gate-level checks passed on the block's netlist at 8 ports (`make pnr`, last step,
+207,806 cells, `syn/gate_sim.py`). From X in Icarus, 190 of 199 control outputs are
+unknown before reset, and all 199 are known in each of the 64 cycles after it. A bit
+stuck on stage-2 link 5 under 60% load was labelled after 64 cycles, and the 5 affected
+flows resumed within 238 cycles (limit 1,500), with every delivery checked against the
+reference model.
 
 Simulation speed and CI time:
 
@@ -180,12 +193,12 @@ Not built yet:
   the abstract fabric cannot carry the pair. Delivery and order across the fabric rest on
   the unbounded box proofs, the box checker on all 224 boxes in simulation and the tests
   (`doc/verification.rst`, Formal proofs).
-- `make pnr` routed and signed off `uk_box`, `uk_ni_rx` and the box block of the fabric.
-  `uk_ni_tx` and `uk_part_ctl` were in detailed routing when the runs stopped, and
-  `uk_csr`, `uk_fault_mgr` at 16 ports and the fabric at 16 ports have no figures, so
-  the links between boxes are timed only by the box port budgets and the `make synth`
-  fabric run. Every layout and gate-level figure is from the revision before this
-  landing's fixes; the changed units were not laid out again.
+- `make pnr` on this revision signed off only the box block of the fabric. `uk_ni_tx`,
+  `uk_part_ctl` and the fabric at 16 ports had not finished after about three hours on
+  two threads each, beside the other work of the machine, and `uk_csr`, `uk_fault_mgr`
+  at 16 ports, `uk_box` at 64 ports and `uk_ni_rx` were not started. `uk_box` and
+  `uk_ni_rx` signed off on an earlier revision. The links between boxes are timed only
+  by `make synth`, before placement.
 
 Missed targets:
 - The two-core CI run took 71 min 54 s, only 3 minutes inside the 75-minute limit. The
@@ -193,13 +206,15 @@ Missed targets:
   and the mutants 24.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
-- `make synth` runs unit by unit in about 50 minutes (3 threads, 5.5 GB peak); the whole
-  block as one netlist was estimated at over ten hours. Paths between units other than
-  the fabric and its boxes are covered only by the 2.5 ns port budgets. The synthesis
-  table in `doc/synthesis.rst` is from the revision before the fault state registers and
-  the other fixes of this landing. Only `uk_ni_tx` was synthesized again (2.36 ns of
-  setup slack at the slow corner, `syn/synth.sh UNIT=uk_ni_tx`); the fault manager, the
-  partition controller, the registers, the fabric and the glue were not.
+- `make synth` times the block stitched from the unit netlists at 64 ports, so paths
+  between units are measured. Before buffering, setup misses at the slow corner by
+  10.65 ns into the transmitters, 6.82 ns into `uk_csr` (to `apb_prdata_o`) and 0.91 ns
+  into the fabric (a fault-state register bit with 512 loads). The worst path is the
+  fabric's stage-m activity flags (`fabric_all_stagem_active_o`), which leave the fabric
+  unregistered and reach all 64 transmitters and `uk_csr` (577 pins from one gate). A
+  buffer tree was estimated to bring it to about 7.9 ns of the 12.3 ns available, which
+  is not measured, because the block is not laid out. Registering the flags would add a
+  cycle to the transmitters' switching logic and was not done.
 
 Weaknesses found by the designers, the verifiers and review:
 - The simulation build sees each hierarchical block as one function of all its inputs,
@@ -260,8 +275,7 @@ Weaknesses found by the designers, the verifiers and review:
   no reset under traffic and it never forces `tap_rsp`.
 - The zero-load latencies sit exactly on their targets (18 and 20 cycles), with no margin.
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
-- Synthesis is before placement with ideal wires. The fault manager's 448 link counters
-  are about 113,000 cells.
+- The fault manager's 448 link counters are about 113,000 cells.
 - Some lines that every test runs are counted as never reached by Verilator's coverage
   (loop bodies in `always_comb` blocks and lines in functions), and a few arms have no
   test yet (`doc/verification.rst`, Coverage).
