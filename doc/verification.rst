@@ -164,21 +164,22 @@ The cover points are ``cover property`` statements in bound modules
 Two cases are reached by construction and not counted: an access in the first cycle after
 reset, and partitions of every size from 2 to 32 at once.
 
-The split by unit counts the files named after each unit and a line is a statement
-block. It is from an earlier passing run than the block figure in the README.
+The split by unit counts the files named after each unit, and a line is a statement
+block. The figures are from the ``make coverage`` of the two-core ``.ci/run`` of this
+revision.
 
 .. csv-table:: Coverage of ``rtl/`` by unit (``make coverage``)
    :header: unit, lines, branches
 
    ``uk_box``, 97.5% (79/81), 100.0% (94/94)
-   ``uk_ni_tx``, 98.6% (146/148), 97.3% (284/292)
+   ``uk_ni_tx``, 98.7% (154/156), 97.3% (290/298)
    ``uk_ni_rx``, 95.7% (45/47), 97.4% (76/78)
-   ``uk_fabric``, 95.6% (43/45), 100.0% (56/56)
-   ``uk_fault_mgr``, 96.9% (127/131), 94.6% (123/130)
-   ``uk_part_ctl``, 100.0% (59/59), 98.0% (49/50)
-   ``uk_csr``, 98.2% (161/164), 98.9% (89/90)
-   "shared (``uk_fifo``, ``uk_rr_arb``, ``uk_ram_2p``, ``uk_reset_sync``, ``uk_pkg``, ``uk_min``)", 100.0% (16/16), 100.0% (30/30)
-   block (target 90%), 97.8% (676/691), 97.7% (801/820)
+   ``uk_fabric``, 100.0% (47/47), 100.0% (60/60)
+   ``uk_fault_mgr``, 97.4% (148/152), 95.6% (153/160)
+   ``uk_part_ctl``, 100.0% (55/55), 98.0% (49/50)
+   ``uk_csr``, 98.2% (163/166), 98.9% (89/90)
+   "shared (``uk_fifo``, ``uk_rr_arb``, ``uk_ram_2p``, ``uk_reset_sync``, ``uk_pkg``, ``uk_min``)", 100.0% (17/17), 100.0% (32/32)
+   block (target 90%), 98.2% (708/721), 97.8% (843/862)
 
 Some missed points are lines that every test runs (loop bodies in ``uk_box`` and
 ``uk_ni_rx``, ``subcube_or`` in ``uk_fault_mgr``, ``is_read_only`` in ``uk_csr``), which

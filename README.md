@@ -112,7 +112,7 @@ Coverage and proofs (`doc/verification.rst`):
 
 | figure | target | measured |
 |---|---|---|
-| line coverage of `rtl/`, top-level tests and unit benches merged (`make coverage`) | at least 90% | 98.1% (706 of 720 statement blocks), 6 excluded with reasons in `dv/coverage/exclusions.tsv` |
+| line coverage of `rtl/`, top-level tests and unit benches merged (`make coverage`) | at least 90% | 98.2% (708 of 721 statement blocks), excluded lines with reasons in `dv/coverage/exclusions.tsv` |
 | branch coverage (`make coverage`) | at least 90% | 97.8% (843 of 862) |
 | cover points of the test plan (`make coverage`) | every one hit | 34 of 34 |
 | credit conservation, one `uk_box` at 8 ports, every stage (`make formal`) | proved | proved, unbounded (abc pdr) |
