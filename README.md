@@ -6,8 +6,9 @@ radiation-tolerant on-board processor over 32-bit links with per-hop parity, two
 virtual channels and end-to-end retransmission, and runs on one 80 MHz clock. The flow
 targets IHP SG13G2.
 
-This is version 1.0. Software reads it from the `VERSION` register at 0x008
-(0x0000_0100, major 1 and minor 0).
+The `VERSION` register at 0x008 reads 1.0 (0x0000_0100, major 1 and minor 0). The layout
+and the timing of the whole block of this revision are not finished (Known issues), so
+it is not yet signed off for tape-out.
 
 ```
  tile 0  ── uk_ni_tx ──┐                                              ┌── uk_ni_rx ── tile 0
