@@ -164,18 +164,16 @@ Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
-| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 71 min 54 s: top-level build done at 23 min 15 s (lint, elaboration, the proofs and the unit benches beside it; the proofs took 13 min 48 s of it), tests and unit benches done at 47 min 37 s, mutants 24 min 17 s |
-| `.ci/run` from a clean clone, 6 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | 25 min 24 s (not measured on 8 cores at this landing) |
-| top-level simulation speed with coverage (`test_perf`, `make test`) | | 455 ns of simulated time a second, 36 cycles, in the 2-core run (1,170 ns without coverage on an idle machine at the previous landing) |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 102 min 33 s, missed: top-level build done at 31 min, tests and unit benches done at 72 min, mutants 30 min (the proofs ended at 16.5 min, beside the build) |
+| `.ci/run` from a clean clone, 6 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | 39 min 02 s: top-level build done at 11 min, tests and unit benches at 26 min, mutants 13 min (not measured on 8 cores at this landing) |
+| top-level simulation speed with coverage (`test_perf`, `make test`) | | 229 ns of simulated time a second in the 2-core run (455 ns in the 2-core run of the previous landing, 1,170 ns without coverage on an idle machine) |
 
-The CI runs were measured from clean clones with `time taskset -c 0,1 env -u HOME bash
-.ci/run` and `time taskset -c 2-7 env -u HOME bash .ci/run` on one 8-core machine, each
-on its own cores. The six-core run started while the two-core run was in its mutant
-step, and other builds used the six cores during the two-core run. Job counts follow the
-cores the run may use. The two-core run closed with 369 passed, 2 failed and the six-core
-run with 374 passed, 1 failed, on rows that had not followed the RTL: a coverage
-exclusion (two-core run only) and the line number of mutant M24. Both rows were
-corrected after the runs, and M24, run again alone, is killed.
+The CI runs were measured from clean clones with `taskset -c 0,1 env -u HOME bash
+.ci/run` and `taskset -c 2-7 env -u HOME bash .ci/run` on one 8-core machine. During the
+two-core run the other six cores carried layout runs, synthesis and other test builds
+(load average 9 to 30), and for its last 25 minutes the six-core run. The six-core run
+had those cores to itself apart from the end of the two-core run. Both closed with
+390 passed, 0 failed.
 
 ## Known issues
 
@@ -202,9 +200,11 @@ Not built yet:
   by `make synth`, before placement.
 
 Missed targets:
-- The two-core CI run took 71 min 54 s, only 3 minutes inside the 75-minute limit. The
-  coverage-instrumented build with the proofs and unit benches beside it takes 23 minutes
-  and the mutants 24.
+- The two-core CI run took 102 min 33 s against the 75-minute target, on a machine whose
+  other cores were busy (the previous landing's run took 71 min 54 s). The
+  coverage-instrumented top-level build took 31 minutes, the tests and unit benches
+  41 more, and the mutants 30. A two-core run on an idle machine was not measured, and
+  no step was cut to meet the target.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - `make synth` times the block stitched from the unit netlists at 64 ports, so paths
