@@ -15,11 +15,13 @@ import cocotb_tools.runner as cocotb_runner
 import verilator_hier
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(ROOT / "dv" / "unit"))
+from run_units import known_issues  # noqa: E402  tests listed in dv/known_issues.txt
+
 TEST_DIR = ROOT / "dv" / "tests" / "top"
 MODEL_DIR = ROOT / "dv" / "model"
 BUILD_DIR = ROOT / "build" / "top"
 COVERAGE_BUILD_DIR = ROOT / "build" / "top_cov"
-KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 CONTROL_FILE = TEST_DIR / "uk_min_tb.vlt"
 TOP = "uk_min"
 SIM_SEED = 1
@@ -90,18 +92,6 @@ def test_names(module):
                 if ast.unparse(target) in ("cocotb.test", "test"):
                     names.append(node.name)
     return names
-
-
-def known_issues():
-    issues = {}
-    if not KNOWN_ISSUES.exists():
-        return issues
-    for line in KNOWN_ISSUES.read_text().splitlines():
-        if not line.strip() or line.startswith("#"):
-            continue
-        name, _, reason = line.partition(" ")
-        issues[name.strip()] = reason.strip()
-    return issues
 
 
 def parse_results(path, module):

@@ -17,6 +17,9 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "unit"))
+from run_units import known_issues  # noqa: E402  tests that fail on the unchanged RTL
+
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 WAIVED = pathlib.Path(__file__).with_name("waived.tsv")
@@ -98,15 +101,6 @@ def run_rows(rows, jobs, timeout):
     for thread in workers:
         thread.join()
     return results
-
-
-def known_issues():
-    """Tests that fail on the unchanged RTL, which therefore kill nothing."""
-    path = ROOT / "dv" / "known_issues.txt"
-    if not path.exists():
-        return set()
-    return {line.split()[0] for line in path.read_text().splitlines()
-            if line.strip() and not line.startswith("#")}
 
 
 class Finished:
