@@ -176,11 +176,12 @@ the path, and later packets of the same ingress wait behind it.
      - 17th beat seen, packet aborted in flight and the rest discarded up to ``tlast``
    * - 4
      - undeliverable
-     - retry limit reached (the limit is 4 after reset, see the end-to-end protocol)
+     - retry limit reached (the limit is 4 after reset, see the end-to-end protocol), one
+       report with ``tdest`` for a multicast, whichever members had acknowledged
    * - 5
      - dropped
      - outstanding packet dropped because its pair became unreachable, or multicast member
-       given up (the member's port is reported)
+       given up because it has no path (the member's port is reported)
    * - 6
      - memory error
      - uncorrectable word in the retransmission buffer, packet not resent
