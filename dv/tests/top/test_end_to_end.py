@@ -1,0 +1,324 @@
+import cocotb
+
+from faults import (
+    FLIT_HEAD,
+    FLIT_VC,
+    Faults,
+    Probe,
+    Tamper,
+    bit,
+    commit_quietly,
+    configure,
+    fault_setup,
+    flit_data,
+    head_header,
+    is_valid,
+    with_data,
+)
+from tb import TEST_TIMEOUT_US, field, setup, unsigned
+from uk_model import Header, Label, ack_crc6, pair_reachable
+from uk_model.header import STATUS_DROPPED, STATUS_OUTSIDE, STATUS_UNDELIVERABLE, STATUS_UNREACHABLE
+
+STAGE_M = 6
+SEQ_MASK = 0xF  # unicast numbers are the low four bits
+MAX_OUTSTANDING = 4
+LONG_WATCHDOG = 4000  # above every consumer stall below
+IRQ_STATUS_REPORT = 5
+SPLIT = [0x1F] * 64  # 0-31 and 32-63
+ACK_CRC_BIT = 12  # lowest bit of the CRC-6 field of an acknowledgment header
+ACK_SEQ_BIT = 2  # lowest bit of seq, covered by the CRC-6
+
+
+# LINK LOGS
+class HeadLog:
+    """Heads of one VC that a port sends, seen on the stage-m output links it can use."""
+
+    def __init__(self, tb, port, ack=False):
+        self.port = port
+        self.ack = ack
+        self.entries = []
+        self.listeners = []
+        handles = {link: tb.link_flit(STAGE_M, link) for link in (port, port ^ 1)}
+        self.probe = Probe(tb, handles, self._watch)
+
+    def _watch(self, key, value, cycle):
+        if is_valid(value) and bit(value, FLIT_HEAD) and bit(value, FLIT_VC) == int(self.ack):
+            header = head_header(value)
+            if header.source == self.port:
+                self.entries.append((cycle, header))
+                for listener in self.listeners:
+                    listener(cycle, header)
+
+    def new(self):
+        return [(cycle, header) for cycle, header in self.entries if not header.retransmit]
+
+    def resent(self, dest):
+        return [(cycle, header) for cycle, header in self.entries if header.retransmit and header.dest == dest]
+
+    def stop(self):
+        self.probe.stop()
+
+
+class AckLog:
+    """Acknowledgments that reach a port on its ejection link (stage-0 output link `port`)."""
+
+    def __init__(self, tb, port):
+        self.entries = []
+        self.listeners = []
+        self.probe = Probe(tb, {port: tb.link_flit(0, port)}, self._watch)
+
+    def _watch(self, key, value, cycle):
+        if is_valid(value) and bit(value, FLIT_HEAD) and bit(value, FLIT_VC):
+            word = flit_data(value)
+            self.entries.append((cycle, word))
+            for listener in self.listeners:
+                listener(cycle, Header.decode(word))
+
+    def stop(self):
+        self.probe.stop()
+
+
+class OutstandingCount:
+    """Unicast packets of one source sent on its injection link and not yet acknowledged.
+
+    An acknowledgment is counted where it enters the source's receiver, a few cycles before
+    the source frees the slot, so this count never exceeds the source's own.
+    """
+
+    def __init__(self, heads, acks):
+        self.open = []  # (dest, seq) in send order
+        self.peak = 0
+        self.violations = []
+        heads.listeners.append(self._sent)
+        acks.listeners.append(self._acknowledged)
+
+    def _sent(self, cycle, header):
+        if header.retransmit or header.multicast_space:
+            return
+        if len(self.open) >= MAX_OUTSTANDING:
+            self.violations.append(
+                f"cycle {cycle}: new packet to {header.dest} sent with {len(self.open)} unacknowledged {self.open}"
+            )
+        self.open.append((header.dest, header.seq & SEQ_MASK))
+        self.peak = max(self.peak, len(self.open))
+
+    def _acknowledged(self, cycle, header):
+        if header.multicast_space:
+            return
+        number = header.seq & SEQ_MASK
+        self.open = [(dest, seq) for dest, seq in self.open
+                     if dest != header.source or (number - seq) % 16 >= MAX_OUTSTANDING]
+
+
+async def wait_until(tb, condition, limit, what):
+    start = tb.cycle
+    while not condition():
+        assert tb.cycle - start <= limit, f"cycle watchdog: {what} not seen after {limit} cycles"
+        await tb.cycles(1)
+
+
+def reports(tb, port=None):
+    return [(cycle, source, code, dest) for cycle, source, code, dest in tb.status_events
+            if port is None or source == port]
+
+
+# ACKNOWLEDGMENT CRC-6
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ack_bad_crc_discarded(dut):
+    """Acknowledgments whose CRC-6 fails are dropped, and a resend delivers the packets once."""
+    tb = await fault_setup(dut, seed=801)
+    source, dest = 0, 1
+    timeout = 150
+    await configure(tb, timeout=timeout)
+    heads = HeadLog(tb, source)
+    seen = []
+    corrupted = []
+
+    # Every acknowledgment from 1 to 0 before the first resend gets one bit flipped, in the
+    # CRC field or in seq, with the data parity rebuilt, so only the CRC-6 is wrong.
+    def corrupt(value, cycle):
+        if not (is_valid(value) and bit(value, FLIT_HEAD) and bit(value, FLIT_VC)):
+            return None
+        word = flit_data(value)
+        header = Header.decode(word)
+        if header.source != dest or header.dest != source:
+            return None
+        seen.append(word)
+        if heads.resent(dest):
+            return None
+        flip = ACK_CRC_BIT if len(corrupted) % 2 == 0 else ACK_SEQ_BIT
+        bad = word ^ 1 << flip
+        corrupted.append((cycle, bad))
+        return with_data(value, bad)
+
+    tamper = Tamper(tb, tb.link_flit(0, source), corrupt, name="ack crc")
+    frames = [tb.random_packet(source, dest, beats=2) for _ in range(3)]
+    await wait_until(tb, lambda: heads.resent(dest), 4 * timeout, "a resend after the corrupted acknowledgments")
+    await tb.drain(limit=2000)
+    tamper.stop()
+
+    assert corrupted, "no acknowledgment was corrupted"
+    for _, word in corrupted:
+        assert ack_crc6(word) != Header.decode(word).bcast, f"corrupted acknowledgment {word:#010x} still has a good CRC-6"
+    wrong = [word for word in seen if ack_crc6(word) != Header.decode(word).bcast]
+    assert not wrong, f"acknowledgments sent with a CRC-6 unlike the model's: {[hex(word) for word in wrong]}"
+    first_resend = heads.resent(dest)[0][0]
+    assert first_resend - corrupted[0][0] >= timeout // 2, "resend too early to be a timer expiry"
+    assert not tb.status_events, f"status reports {tb.status_events}"
+    assert all(dest in frame.record.delivered for frame in frames)
+
+    after = [tb.random_packet(source, dest, beats=2) for _ in range(2)]
+    await tb.drain(limit=1000)
+    assert all(dest in frame.record.delivered for frame in after)
+    assert not tb.status_events, f"status reports {tb.status_events}"
+    tb.log.info(f"{len(corrupted)} acknowledgments corrupted, {len(heads.resent(dest))} resent heads, "
+                f"first resend {first_resend - corrupted[0][0]} cycles after the first corrupted acknowledgment")
+    heads.stop()
+
+
+# OUTSTANDING LIMIT
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_four_outstanding_per_source(dut):
+    """A source with four packets unacknowledged sends no fifth, to any destination."""
+    tb = await fault_setup(dut, seed=802)
+    await configure(tb, watchdog=LONG_WATCHDOG)
+    source, slow, fast = 0, 1, 2
+    heads = HeadLog(tb, source)
+    acks = AckLog(tb, source)
+    count = OutstandingCount(heads, acks)
+
+    # Two-beat packets: the first beat waits in the stalled egress register, so the last
+    # never reaches it and no acknowledgment is made.
+    tb.egress_hold = 1 << slow
+    to_slow = [tb.random_packet(source, slow, beats=2) for _ in range(6)]
+    to_fast = [tb.random_packet(source, fast, beats=2) for _ in range(2)]
+    await tb.cycles(400)
+    sent = heads.new()
+    assert len(sent) == MAX_OUTSTANDING, f"{len(sent)} packets sent into the fabric while the consumer stalled"
+    assert all(header.dest == slow for _, header in sent)
+    assert not acks.entries, f"acknowledgments from a stalled consumer: {acks.entries}"
+    assert not count.violations, count.violations[0]
+    egress_valid = unsigned(dut.rx_tile_tvalid_o) >> slow & 1
+    assert egress_valid, "no beat waiting at the stalled egress"
+
+    tb.egress_hold = 0
+    await tb.drain(limit=3000)
+    assert not count.violations, count.violations[0]
+    assert count.peak == MAX_OUTSTANDING
+    for frame in to_slow + to_fast:
+        assert frame.record.delivered, f"packet {frame.ident} not delivered"
+    assert not tb.status_events, f"status reports {tb.status_events}"
+    tb.log.info(f"{len(heads.new())} packets sent, peak outstanding {count.peak}, {len(acks.entries)} acknowledgments")
+    heads.stop()
+    acks.stop()
+
+
+# STATUS PORT
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_status_reports_of_many_ports(dut):
+    """Refusals at sixteen ingress ports in one cycle are each reported once at their own port."""
+    tb = await setup(dut, seed=803)
+    await tb.set_partitions(SPLIT)
+    ports = range(16)
+    for port in ports:
+        tb.send(port, 32 + port, [port])
+        tb.send(port, 48 + port, [port, port])
+    await wait_until(tb, lambda: len(tb.status_events) >= 2 * len(ports), 500, "32 refusals")
+    await tb.drain(limit=200)
+    for port in ports:
+        seen = sorted((code, dest) for _, source, code, dest in reports(tb, port))
+        assert seen == [(STATUS_OUTSIDE, 32 + port), (STATUS_OUTSIDE, 48 + port)], f"port {port}: {seen}"
+        count = await tb.read(f"STATUS_COUNT{port}")
+        assert count == 2, f"STATUS_COUNT{port} {count:#x}"
+    assert len(tb.status_events) == 2 * len(ports)
+    assert (await tb.read("IRQ_STATUS")) >> IRQ_STATUS_REPORT & 1
+    cycles = sorted({cycle for cycle, *_ in reports(tb)})
+    tb.log.info(f"report cycles {cycles}")
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_status_reports_of_one_port(dut):
+    """Drops and refusals of one source after one fault commit are reported one per cycle, none lost."""
+    tb = await fault_setup(dut, seed=804)
+    faults = Faults(tb)
+    source = 0
+    dests = (1, 2, 3, 4)
+
+    # The first copy of each packet is lost on the injection link, so all four stay outstanding.
+    def first_copies(header, cycle):
+        return not header.ack and header.source == source and header.dest in dests and not header.retransmit
+
+    drop = faults.drop_worms(STAGE_M, source, first_copies, count=len(dests))
+    frames = [tb.random_packet(source, dest, beats=2) for dest in dests]
+    await tb.cycles(60)
+    assert sorted(header.dest for _, header in drop.state["dropped"]) == list(dests), drop.state["dropped"]
+    for frame in frames:
+        tb.board.allow_status(frame.record, STATUS_DROPPED)
+
+    # Stage-m box 0 out and a label on stage-3 link 0 cut 0 from ports 1 to 7 in one bump.
+    # Three packets to 5, 6 and 7 wait for a slot, so their refusals meet the drops.
+    commit = tb.cycle
+    await commit_quietly(tb, labels=[Label(stage=3, link=0)], stagem_box_fault=1)
+    refused = (5, 6, 7)
+    for dest in refused:
+        tb.send(source, dest, [dest])
+    assert not any(pair_reachable(tb.config, source, dest) for dest in dests + refused)
+    total = len(dests) + len(refused)
+    await wait_until(tb, lambda: len(tb.status_events) >= total, 1000, "seven reports")
+    await tb.cycles(20)
+    seen = sorted((port, code, dest) for _, port, code, dest in tb.status_events)
+    expected = [(source, STATUS_DROPPED, dest) for dest in dests] + [(source, STATUS_UNREACHABLE, dest) for dest in refused]
+    assert seen == sorted(expected), f"reports {tb.status_events}"
+    cycles = [cycle for cycle, *_ in tb.status_events]
+    assert len(set(cycles)) == len(cycles)
+    count = await tb.read(f"STATUS_COUNT{source}")
+    assert count == len(dests) << 16 | len(refused), f"STATUS_COUNT{source} {count:#x}"
+    assert (await tb.read("IRQ_STATUS")) >> IRQ_STATUS_REPORT & 1
+    tb.log.info("reports after the commit: " + ", ".join(
+        f"{cycle - commit} code {code} dest {dest}" for cycle, _, code, dest in tb.status_events))
+
+    await tb.commit_faults(settle=100)
+    after = [tb.random_packet(source, dest, beats=2) for dest in dests]
+    await tb.drain(limit=1000)
+    assert all(dest in frame.record.delivered for frame, dest in zip(after, dests))
+    assert len(tb.status_events) == total
+
+
+# LATE DELIVERY AFTER A RETRY-LIMIT REPORT
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_undeliverable_then_late_delivery(dut):
+    """A consumer stalled past the retry limit sees a code-4 report and then the packet."""
+    tb = await fault_setup(dut, seed=805)
+    source, dest = 0, 1
+    timeout = 100
+    limit = await tb.read("RETRY_LIMIT_ACTIVE")
+    assert limit == tb.registers["RETRY_LIMIT"].reset == 4
+    await configure(tb, watchdog=LONG_WATCHDOG, timeout=timeout)
+    tb.egress_hold = 1 << dest
+    frame = tb.random_packet(source, dest, beats=4)
+    await wait_until(tb, lambda: frame.record is not None, 100, "the first beat")
+    tb.board.allow_status(frame.record, STATUS_UNDELIVERABLE)
+    await wait_until(tb, lambda: tb.status_events, 12 * timeout, "a code-4 report")
+    report_cycle, port, code, reported_dest = tb.status_events[0]
+    assert (port, code, reported_dest) == (source, STATUS_UNDELIVERABLE, dest), tb.status_events
+    assert report_cycle - frame.record.ingress_cycle >= (limit + 1) * timeout, (
+        f"reported {report_cycle - frame.record.ingress_cycle} cycles after ingress, "
+        f"before {limit} resends and a fifth expiry"
+    )
+
+    # The first beat waits at the egress unchanged, so the packet must still come out.
+    await tb.cycles(timeout)
+    valid = unsigned(dut.rx_tile_tvalid_o) >> dest & 1
+    word = field(unsigned(dut.rx_tile_tdata_o), dest, 32)
+    assert valid and word == frame.tdata[0], f"egress {dest}: valid {valid} word {word:#x}"
+    assert dest not in frame.record.delivered
+    tb.egress_hold = 0
+    released = tb.cycle
+    after = [tb.random_packet(source, dest, beats=2) for _ in range(2)]
+    await tb.drain(limit=2000)
+    assert dest in frame.record.delivered, "packet not delivered after its report"
+    assert tb.board.late_copies == 1
+    assert all(dest in packet.record.delivered for packet in after)
+    assert len(tb.status_events) == 1, tb.status_events
+    tb.log.info(f"reported {report_cycle - frame.record.ingress_cycle} cycles after ingress, "
+                f"consumer released {released - report_cycle} cycles after the report")
