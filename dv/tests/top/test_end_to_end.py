@@ -17,7 +17,7 @@ from faults import (
 )
 from tb import TEST_TIMEOUT_US, field, setup, unsigned
 from uk_model import Header, Label, ack_crc6, pair_reachable
-from uk_model.header import STATUS_DROPPED, STATUS_OUTSIDE, STATUS_UNDELIVERABLE, STATUS_UNREACHABLE
+from uk_model.header import STATUS_DROPPED, STATUS_OUTSIDE, STATUS_OVERLENGTH, STATUS_UNDELIVERABLE, STATUS_UNREACHABLE
 
 STAGE_M = 6
 SEQ_MASK = 0xF  # unicast numbers are the low four bits
@@ -163,7 +163,7 @@ async def test_ack_bad_crc_discarded(dut):
     wrong = [word for word in seen if ack_crc6(word) != Header.decode(word).bcast]
     assert not wrong, f"acknowledgments sent with a CRC-6 unlike the model's: {[hex(word) for word in wrong]}"
     first_resend = heads.resent(dest)[0][0]
-    assert first_resend - corrupted[0][0] >= timeout // 2, "resend too early to be a timer expiry"
+    assert first_resend - frames[0].record.ingress_cycle >= timeout, "resend too early to be a timer expiry"
     assert not tb.status_events, f"status reports {tb.status_events}"
     assert all(dest in frame.record.delivered for frame in frames)
 
@@ -282,6 +282,68 @@ async def test_status_reports_of_one_port(dut):
     await tb.drain(limit=1000)
     assert all(dest in frame.record.delivered for frame, dest in zip(after, dests))
     assert len(tb.status_events) == total
+
+
+async def undeliverable_round(tb, source, dest, overlength_at=None, overlength_dest=40):
+    """One packet whose every copy is lost ends with code 4. With overlength_at, a 17-beat
+    packet is offered that many cycles after it. Returns the lost packet and the round's reports."""
+    first = len(tb.status_events)
+    frame = tb.random_packet(source, dest, beats=2)
+    await wait_until(tb, lambda: frame.record is not None, 100, "the first beat")
+    tb.board.allow_status(frame.record, STATUS_UNDELIVERABLE)
+    expected = 1
+    if overlength_at is not None:
+        await tb.cycles(overlength_at - 1)
+        tb.send(source, overlength_dest, list(range(17)))
+        expected += 1
+    await wait_until(tb, lambda: len(tb.status_events) >= first + expected, 2000, f"{expected} reports")
+    await tb.drain(limit=500)
+    return frame, tb.status_events[first:]
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_status_reports_meet_at_one_port(dut):
+    """An overlength report aimed at the cycle of a retry-limit report is serialized with it."""
+    tb = await fault_setup(dut, seed=806)
+    faults = Faults(tb)
+    source, dest = 0, 1
+    timeout = 100
+    await configure(tb, timeout=timeout, retry=1)
+    for link in (source, source ^ 1):
+        faults.drop_worms(STAGE_M, link, lambda header, cycle: not header.ack and header.source == source
+                          and header.dest == dest)
+
+    # Calibration: the code-4 report after the lost packet's offer, the code-3 report after its own.
+    frame, events = await undeliverable_round(tb, source, dest)
+    assert [(port, code, reported) for _, port, code, reported in events] == [(source, STATUS_UNDELIVERABLE, dest)]
+    undeliverable = events[0][0] - frame.record.ingress_cycle
+    overlength = tb.send(source, 40, list(range(17)))
+    await wait_until(tb, lambda: overlength.record is not None and tb.status_events[-1][2] == STATUS_OVERLENGTH,
+                     500, "the overlength report")
+    latency = tb.status_events[-1][0] - overlength.record.ingress_cycle
+    await tb.drain(limit=500)
+    tb.log.info(f"code 4 reported {undeliverable} cycles after the offer, code 3 {latency} after its offer")
+
+    # The overlength report is aimed one cycle before, at and one cycle after the code-4 report.
+    moved = 0
+    for shift in (-1, 0, 1):
+        frame, events = await undeliverable_round(tb, source, dest, overlength_at=undeliverable - latency + shift)
+        seen = sorted((port, code, reported) for _, port, code, reported in events)
+        assert seen == [(source, STATUS_OVERLENGTH, 40), (source, STATUS_UNDELIVERABLE, dest)], (
+            f"shift {shift}: reports {events}")
+        assert events[0][0] != events[1][0], f"shift {shift}: two reports in one cycle {events}"
+        times = {code: cycle - frame.record.ingress_cycle for cycle, _, code, _ in events}
+        if times != {STATUS_UNDELIVERABLE: undeliverable, STATUS_OVERLENGTH: undeliverable + shift}:
+            moved += 1
+        tb.log.info(f"shift {shift}: code 4 after {times[STATUS_UNDELIVERABLE]}, code 3 after {times[STATUS_OVERLENGTH]}")
+    await faults.stop_all()
+    after = tb.random_packet(source, dest, beats=2)
+    await tb.drain(limit=1000)
+    assert dest in after.record.delivered
+    count = await tb.read(f"STATUS_COUNT{source}")
+    assert count == 8 << 16, f"STATUS_COUNT{source} {count:#x}"
+    tb.log.info(f"{moved} of 3 rounds moved a report from its calibrated cycle")
+    assert moved, "no round made the two reports due in one cycle"
 
 
 # LATE DELIVERY AFTER A RETRY-LIMIT REPORT
