@@ -356,6 +356,7 @@ async def test_undeliverable_then_late_delivery(dut):
     limit = await tb.read("RETRY_LIMIT_ACTIVE")
     assert limit == tb.registers["RETRY_LIMIT"].reset == 4
     await configure(tb, watchdog=LONG_WATCHDOG, timeout=timeout)
+    heads = HeadLog(tb, source)
     tb.egress_hold = 1 << dest
     frame = tb.random_packet(source, dest, beats=4)
     await wait_until(tb, lambda: frame.record is not None, 100, "the first beat")
@@ -367,6 +368,11 @@ async def test_undeliverable_then_late_delivery(dut):
         f"reported {report_cycle - frame.record.ingress_cycle} cycles after ingress, "
         f"before {limit} resends and a fifth expiry"
     )
+    sent = [(cycle, header) for cycle, header in heads.entries if header.dest == dest]
+    number = sent[0][1].seq
+    resent = [cycle for cycle, header in sent if header.retransmit and header.seq == number]
+    assert 1 <= len(resent) <= limit and all(cycle < report_cycle for cycle in resent), (
+        f"{len(resent)} resends before the report at {report_cycle}: {resent}")
 
     # The first beat waits at the egress unchanged, so the packet must still come out.
     await tb.cycles(timeout)
@@ -382,5 +388,8 @@ async def test_undeliverable_then_late_delivery(dut):
     assert tb.board.late_copies == 1
     assert all(dest in packet.record.delivered for packet in after)
     assert len(tb.status_events) == 1, tb.status_events
-    tb.log.info(f"reported {report_cycle - frame.record.ingress_cycle} cycles after ingress, "
-                f"consumer released {released - report_cycle} cycles after the report")
+    later = [cycle for cycle, header in heads.entries if header.dest == dest and header.seq == number and cycle > report_cycle]
+    assert not later, f"the reported packet was sent again at {later}"
+    tb.log.info(f"reported {report_cycle - frame.record.ingress_cycle} cycles after ingress after {len(resent)} "
+                f"resends, consumer released {released - report_cycle} cycles after the report")
+    heads.stop()
