@@ -296,6 +296,74 @@ async def test_injection_misroute_event(dut):
     await tb.drain(limit=3000)
 
 
+async def misroute_then_access(tb, apb, port, header, delay, address, write=False, data=0):
+    """A misrouted head on injection link `port` sampled at edge e, and one access completing
+    at edge e + delay. Returns the read data."""
+    dut = tb.dut
+    flit_handle = tb.link_flit(tb.config.m, port)
+    credit_handle = tb.link_rsp(tb.config.m, port)
+    edge = tb.cycle + 4
+
+    async def drive():
+        await FallingEdge(dut.clk_i)
+        while tb.cycle < edge - 1:
+            await FallingEdge(dut.clk_i)
+        assert tb.cycle == edge - 1, f"head for edge {edge} forced at cycle {tb.cycle}"
+        credit_handle.value = Force(EMPTY_RESPONSE)
+        flit_handle.value = Force(single_flit_head(header))
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        flit_handle.value = Release()
+        await tb.cycles(24)
+        await FallingEdge(dut.clk_i)
+        credit_handle.value = Release()
+
+    conservation_check(tb, False)
+    task = cocotb.start_soon(drive())
+    value, error, done = await apb.access(address, write=write, data=data, at=edge + delay)
+    assert not error and done == edge + delay
+    await task
+    await tb.cycles(4)
+    conservation_check(tb, True)
+    return value
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_injection_event_clear_collision(dut):
+    """A write-one-to-clear of LINK_EVENT bit 1 in the cycle that a new injection misroute
+    sets it leaves the bit set. Earlier clears find it clear and later ones clear it."""
+    tb = await fault_setup(dut, seed=1207)
+    apb = ApbPort(tb)
+    port, dest = 30, 51
+    header = Header(dest=dest, source=port, path=1)
+    name = f"LINK_EVENT{port}"
+    address = tb.registers[name].address
+
+    # The edge that sets the bit, from reads: a read completing at edge e shows edge e-1
+    seen = {}
+    for delay in range(1, 9):
+        value = await misroute_then_access(tb, apb, port, header, delay, address)
+        seen[delay] = bool(value & INJECTION_MISROUTE)
+        assert await tb.read(name) == INJECTION_MISROUTE, f"misroute {delay} not recorded"
+        await tb.write(name, INJECTION_MISROUTE)
+    first = [delay for delay in sorted(seen) if seen[delay]]
+    if not first or first[0] == 1 or any(not seen[delay] for delay in seen if delay > first[0]):
+        raise TestFailure(f"{name} bit 1 by read delay after the misrouted head: {seen}")
+    set_at = first[0] - 1
+    tb.log.info(f"{name} bit 1 set at edge {set_at} after the head's edge")
+
+    # Clears swept across that edge
+    outcomes = {}
+    for delay in range(max(1, set_at - 2), set_at + 3):
+        await misroute_then_access(tb, apb, port, header, delay, address, write=True, data=INJECTION_MISROUTE)
+        outcomes[delay] = bool(await tb.read(name) & INJECTION_MISROUTE)
+        await tb.write(name, INJECTION_MISROUTE)
+    tb.log.info(f"{name} bit 1 left set, by clear delay after the head's edge: {outcomes}")
+    for delay, left in outcomes.items():
+        assert left == (delay <= set_at), f"{name} bit 1 {int(left)} after a clear at edge {delay}, set at {set_at}"
+    await tb.drain(limit=200)
+
+
 # CLAIM: INJECTION-LINK OVERFLOW, OVERFLOW_EVENT AND INTERRUPT BIT 7
 async def fill_injection_link(tb, port, dest, packets):
     """Stop the consumer of dest and send from port until the injection link stops for lack
