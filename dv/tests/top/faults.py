@@ -237,7 +237,10 @@ class Faults:
     def misroute_heads(self, level, link, count=1):
         """Give the next data heads a destination that link cannot reach, with good parity."""
         left = [count]
-        stage = level
+        if level >= self.m:
+            from tb import TestFailure
+
+            raise TestFailure(f"misroute_heads at level {level}: a stage-m link reaches every destination")
 
         def rewrite(value, cycle):
             if left[0] <= 0 or not is_data_head(value):
@@ -245,7 +248,7 @@ class Faults:
             left[0] -= 1
             header = head_header(value)
             # Stage-i output link j only reaches destinations that agree with j in bits m-1..i.
-            header.dest ^= 1 << (self.m - 1) if stage < self.m else 0
+            header.dest ^= 1 << (self.m - 1)
             header.bcast = 0
             return with_data(value, header.encode())
 
