@@ -16,7 +16,7 @@ from faults import (
     with_data,
 )
 from tb import TEST_TIMEOUT_US, field, setup, unsigned
-from uk_model import Header, Label, ack_crc6, pair_reachable
+from uk_model import Header, Label, ack_crc6, multicast_members, pair_reachable, unicast_copy_members
 from uk_model.header import STATUS_DROPPED, STATUS_OUTSIDE, STATUS_OVERLENGTH, STATUS_UNDELIVERABLE, STATUS_UNREACHABLE
 
 STAGE_M = 6
@@ -27,6 +27,7 @@ IRQ_STATUS_REPORT = 5
 SPLIT = [0x1F] * 64  # 0-31 and 32-63
 ACK_CRC_BIT = 12  # lowest bit of the CRC-6 field of an acknowledgment header
 ACK_SEQ_BIT = 2  # lowest bit of seq, covered by the CRC-6
+COPY_MARK = 0x40  # top seq bit, a multicast copy sent in the unicast space
 
 
 # LINK LOGS
@@ -392,4 +393,102 @@ async def test_undeliverable_then_late_delivery(dut):
     assert not later, f"the reported packet was sent again at {later}"
     tb.log.info(f"reported {report_cycle - frame.record.ingress_cycle} cycles after ingress after {len(resent)} "
                 f"resends, consumer released {released - report_cycle} cycles after the report")
+    heads.stop()
+
+
+# MULTICAST AT THE RETRY LIMIT
+def multicast_copies(entries, members, number=None):
+    """Copies of a multicast sent to single members in the multicast space, by member."""
+    copies = {member: [] for member in members}
+    for cycle, header in entries:
+        if header.multicast_space and not header.bcast and header.dest in copies:
+            if number is None or header.seq == number:
+                copies[header.dest].append((cycle, header))
+    return copies
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_multicast_undeliverable_reported_once(dut):
+    """A multicast that reaches the retry limit with two of four members silent is reported
+    once, with code 4 and its tdest, and the next multicast resynchronizes the silent ones."""
+    tb = await fault_setup(dut, seed=807)
+    faults = Faults(tb)
+    source, base, mask = 0, 4, 0b000011
+    members = (4, 5, 6, 7)
+    silent = (6, 7)
+    timeout, limit = 150, 1
+    await configure(tb, timeout=timeout, retry=limit)
+    assert multicast_members(tb.config, source, base, mask) == frozenset(members)
+    assert not unicast_copy_members(tb.config, source, base, mask)
+    heads = HeadLog(tb, source)
+
+    # Every acknowledgment of 6 and 7 to port 0 is lost on their injection links, so the
+    # two stay pending while 4 and 5 acknowledge the tree.
+    def silent_acks(header, cycle):
+        return header.ack and header.source in silent and header.dest == source
+
+    drops = [faults.drop_worms(STAGE_M, link, silent_acks, vc=1) for link in silent]
+    first = tb.random_packet(source, base, beats=3, tuser=mask)
+    await wait_until(tb, lambda: first.record is not None, 100, "the first beat")
+    tb.board.allow_status(first.record, STATUS_UNDELIVERABLE)
+    await wait_until(tb, lambda: tb.status_events, 8 * timeout, "a code-4 report")
+    report_cycle = tb.status_events[0][0]
+
+    # Per-member reports or resends would come within two more timeouts.
+    await tb.cycles(2 * timeout)
+    await faults.stop_all()
+    assert [(port, code, dest) for _, port, code, dest in tb.status_events] == [
+        (source, STATUS_UNDELIVERABLE, base)], f"reports {tb.status_events}"
+    count = await tb.read(f"STATUS_COUNT{source}")
+    assert count == 1 << 16, f"STATUS_COUNT{source} {count:#x}"
+    assert set(first.record.delivered) == set(members), f"tree delivered at {sorted(first.record.delivered)}"
+    for tamper, member in zip(drops, silent):
+        assert any(header.source == member for _, header in tamper.state["dropped"]), (
+            f"no acknowledgment of port {member} was dropped")
+    trees = [(cycle, header) for cycle, header in heads.entries if header.bcast]
+    assert len(trees) == 1, f"{len(trees)} trees sent for one multicast"
+    number = trees[0][1].seq
+    waited = report_cycle - first.record.ingress_cycle
+    assert waited >= (limit + 1) * timeout, f"reported {waited} cycles after ingress, before {limit} resend and an expiry"
+    copies = multicast_copies(heads.entries, members, number)
+    for member in silent:
+        resent = [cycle for cycle, header in copies[member] if header.retransmit]
+        assert 1 <= len(resent) <= limit and all(cycle < report_cycle for cycle in resent), (
+            f"port {member}: copies resent at {resent}, report at {report_cycle}")
+    acknowledged = [member for member in members if member not in silent]
+    assert not any(copies[member] for member in acknowledged), (
+        f"copies resent to members that acknowledged: {[copies[member] for member in acknowledged]}")
+    later = [(cycle, header) for cycle, header in heads.entries if cycle > report_cycle]
+    assert not later, f"the reported multicast was sent again: {later}"
+
+    # The next multicast to the same members sends no tree, because 6 and 7 were given up.
+    # Their copies go in the unicast space with the resync flag, the copy mark and the
+    # first unicast number, and every member takes the packet once as a multicast.
+    start = tb.cycle
+    second = tb.random_packet(source, base, beats=3, tuser=mask)
+    await tb.drain(limit=2000)
+    assert set(second.record.delivered) == set(members), f"second multicast at {sorted(second.record.delivered)}"
+    sent = [(cycle, header) for cycle, header in heads.entries if cycle >= start]
+    assert not [header for _, header in sent if header.bcast], f"a tree was sent to given-up members: {sent}"
+    for member in silent:
+        to_member = [header for _, header in sent if header.dest == member]
+        assert to_member and all(
+            not header.multicast_space and header.resync and header.seq & COPY_MARK and header.seq & SEQ_MASK == 0
+            for header in to_member
+        ), f"copies to port {member}: {to_member}"
+    others = {member: [(int(header.multicast_space), header.seq) for _, header in sent if header.dest == member]
+              for member in acknowledged}
+
+    # Unicasts to every member and a third multicast follow in order, with no new report.
+    resumed = tb.cycle
+    unicasts = [tb.random_packet(source, member, beats=2) for member in members]
+    third = tb.random_packet(source, base, beats=3, tuser=mask)
+    await tb.drain(limit=2000)
+    assert all(member in frame.record.delivered for frame, member in zip(unicasts, members))
+    assert set(third.record.delivered) == set(members), f"third multicast at {sorted(third.record.delivered)}"
+    assert len(tb.status_events) == 1, f"reports {tb.status_events}"
+    third_trees = [header for cycle, header in heads.entries if cycle >= resumed and header.bcast]
+    tb.log.info(f"code 4 for dest {base} {waited} cycles after ingress, "
+                f"second multicast to 4 and 5 as (space, seq) {others}, third multicast as "
+                f"{len(third_trees)} tree(s)")
     heads.stop()
