@@ -9,6 +9,7 @@ from faults import (
     bit,
     commit_quietly,
     configure,
+    conservation_check,
     fault_setup,
     flit_data,
     head_header,
@@ -437,6 +438,9 @@ async def test_multicast_undeliverable_reported_once(dut):
     # Per-member reports or resends would come within two more timeouts.
     await tb.cycles(2 * timeout)
     await faults.stop_all()
+
+    # The dropped worms had their credits returned, so conservation holds again.
+    conservation_check(tb, True)
     assert [(port, code, dest) for _, port, code, dest in tb.status_events] == [
         (source, STATUS_UNDELIVERABLE, base)], f"reports {tb.status_events}"
     count = await tb.read(f"STATUS_COUNT{source}")
