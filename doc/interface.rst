@@ -547,8 +547,9 @@ field wraps. A partition command sets every port of its region to generation 0 w
 masks switch.
 
 A mirror takes the multicast number when that member acknowledges the multicast, and is
-cleared only by a unicast acknowledgment that frees a slot. A member that was given up
-needs resynchronization. The next multicast that includes it sends no tree. That member's
+cleared only by a unicast acknowledgment that frees a slot. A member is given up when it
+has no path, or when it has not acknowledged by the time the retry limit ends the
+multicast, and it then needs resynchronization. The next multicast that includes it sends no tree. That member's
 copy goes in the unicast space with the resync flag and its next unicast sequence number,
 and is retired by a unicast acknowledgment. The copy also sets header bit 8, which unicast
 numbers leave clear, and the receiver delivers it with ``tuser[1]`` set. For order and
