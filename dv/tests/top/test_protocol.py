@@ -173,11 +173,11 @@ async def test_pc3_multicast_to_given_up_member(dut):
     acks = faults.drop_worms(STAGE_M, 3, acks_from(3, 0), vc=1)
     first = tb.random_packet(0, 1, beats=3, tuser=0b000010)
     await submitted(tb, first)
-    # Giving up a member is reported as a retry-limit report or as a given-up member.
-    tb.board.allow_status(first.record, 4, 5)
+    # The retry limit ends the multicast with one report for tdest and gives up member 3.
+    tb.board.allow_status(first.record, 4)
     await wait_status(tb, 1, limit=3000)
     acks.stop()
-    assert [(port, code) for _, port, code, _ in tb.status_events] in ([(0, 4)], [(0, 5)])
+    assert [(port, code, dest) for _, port, code, dest in tb.status_events] == [(0, 4, 1)], tb.status_events
     assert set(first.record.delivered) == {1, 3}
 
     start = tb.cycle
