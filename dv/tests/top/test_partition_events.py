@@ -367,26 +367,32 @@ async def test_multicast_tokens_across_split_and_merge(dut):
     await tb.set_partitions(SPLIT)
     monitor = TreeMonitor(tb, tb.config.copy())
     command_cycles = {}
+    crossing = {}  # trees of the region still to finish at the go
     lower, upper = frozenset(range(32, 48)), frozenset(range(48, 64))
     low_half, whole_region = frozenset(range(32)), frozenset(range(32, 64))
 
-    async def command(masks, name):
+    async def command(masks, name, trees):
+        """Queue trees after the shadow masks, so they are still pending or in flight at the go."""
         await write_region_masks(tb, masks)
+        queue_trees(tb, trees)
         await wait_accepted(tb, 2000)
         start = tb.cycle
         await tb.write("PART_CMD", part_command(REGION_BASE, REGION_MASK))
+        go = tb.cycle
         status = await wait_command(tb, 3000)
         assert command_result(status) == (True, False, 0), f"{name}: PART_STATUS {status:#x}"
         command_cycles[name] = tb.cycle - start
         tb.config.free_mask[REGION_BASE:] = masks[REGION_BASE:]
         monitor.config = tb.config.copy()
         await check_active_masks(tb, masks, name)
+        later = [tree for tree in monitor.trees if tree["last"] >= go and min(tree["partition"]) >= REGION_BASE]
+        assert later, f"{name}: no tree of the region left at the go on edge {go}"
+        crossing[name] = len(later)
 
     # One partition 32-63 with trees that span both later halves, and 0-31 beside it.
     whole = [(33, 36, 0b010011), (40, 57, 0b010101), (50, 34, 0b011001), (61, 44, 0b010110),
              (2, 20, 0b010011), (25, 9, 0b001101)]
-    queue_trees(tb, whole)
-    await command(UPPER_QUARTERS, "split")
+    await command(UPPER_QUARTERS, "split", whole)
     await tb.drain(limit=5000)
     before_split = len(monitor.trees)
 
@@ -396,8 +402,7 @@ async def test_multicast_tokens_across_split_and_merge(dut):
     await tb.drain(limit=5000)
 
     # Trees pending in both halves when the merge is issued, then the merged partition.
-    queue_trees(tb, halves)
-    await command(SPLIT, "merge")
+    await command(SPLIT, "merge", halves)
     queue_trees(tb, whole)
     await tb.drain(limit=5000)
 
@@ -410,7 +415,7 @@ async def test_multicast_tokens_across_split_and_merge(dut):
     beside = monitor.parallel(low_half, whole_region)
     tb.log.info(f"trees by partition {counts}, smallest gap {min(gap for _, _, gap in gaps)} cycles, "
                 f"cycles with trees in both halves {halves_parallel}, in 0-31 and 32-63 {beside}, "
-                f"command cycles {command_cycles}")
+                f"command cycles {command_cycles}, trees left at the go {crossing}")
     tb.log.info("trees (source, first, last, partition): " + ", ".join(
         f"({tree['source']}, {tree['first']}, {tree['last']}, {min(tree['partition'])}-{max(tree['partition'])})"
         for tree in monitor.trees))
