@@ -489,3 +489,16 @@ did not simulate the whole block.
        wider text and now takes its expected results from that rule in the model.
      - ``test_release.test_label_commit_against_partition_switch``,
        ``test_review_model.test_label_commit_against_the_switch``
+   * - RV-7
+     - Halves 0-31 and 32-63. A split of 32-63 waits for a stalled consumer until edge 26
+       after the go, and a ``FAULT_COMMIT`` of a label on stage 2, link 60 completes on
+       edge 20. The label's step one and the switch fall in one cycle. The registered
+       abort arrived in the cycle after the switch, where the controller ignores it, the
+       command ended with done and ``a_no_switch_on_abort`` failed.
+     - medium (a switch during an open update of its region, which the update sequence
+       does not expect; no loss was seen)
+     - The fault manager also gives the abort's condition a cycle ahead
+       (``fault_part_abort_next_o``), and the controller takes no switch while it is high,
+       so the abort wins as the interface note's table says.
+     - ``test_partition_events.test_label_abort_against_switch``,
+       ``part_smoke.test_abort``, assertion ``a_switch_not_before_abort``

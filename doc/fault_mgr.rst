@@ -227,7 +227,10 @@ Partition commands
 
 * While a command waits to drain (``part_fault_region_valid_i``) and a table update that
   bumps ports of its region is between its two steps, ``fault_part_abort_o`` is high and
-  the command aborts with nothing switched. The fault manager never waits for a drain.
+  the command aborts with nothing switched. The abort is registered, so the controller
+  also reads its condition a cycle earlier (``fault_part_abort_next_o``) and takes no
+  switch then. Without it, an update opening in the switch cycle raised the abort in the
+  cycle after the switch, where it was ignored. The fault manager never waits for a drain.
 * At ``part_fault_switch_i`` every port of the region takes generation 0 at the edge after
   the new masks, while the region is drained and held.
 * The switch pulse starts a region update, also when the masks do not change. A new
@@ -265,6 +268,7 @@ The ports are specified in the interface note. These outputs belong to this unit
    ``fault_csr_port_fault_o``, 2 per port, "injection (bit 0) or ejection (bit 1) link at the error threshold, until a leak tick takes the count below it"
    ``fault_all_purged_o``, (m + 1) x N, "links dead without a label, published in step two, level 0 always 0"
    ``fault_part_published_o``, 1, pulse once step two of the first update after a switch pulse is visible at the ports
+   ``fault_part_abort_next_o``, 1, "unregistered condition of ``fault_part_abort_o``, a cycle ahead of it"
 
 Checker
 =======

@@ -30,8 +30,9 @@ whole new partitions.
 
 The switch is taken in a ``PART_DRAIN`` cycle t when every port of the region had
 ``tx_part_idle_i`` and ``rx_part_idle_i`` high in cycles t-4 to t and neither held the
-token nor was in its quiet time, ``fabric_part_drained_i`` is high in t, and no abort or
-timeout is pending. The drain bit describes cycles t-4 and t-3, and idle ports inject
+token nor was in its quiet time, ``fabric_part_drained_i`` is high in t, no abort or
+timeout is pending, and ``fault_part_abort_next_i`` is low (a label abort would arrive on
+the next edge). The drain bit describes cycles t-4 and t-3, and idle ports inject
 nothing and generate no acknowledgment, so a fabric empty then is still empty in t.
 Without the five-cycle window, a transmitter that had just sent an acknowledgment could
 look idle with that flit still in the fabric. The region is captured a cycle before the
@@ -103,6 +104,7 @@ Ports
    "``part_fabric_region_base_o``, ``part_fabric_region_mask_o``", out, "the captured region, also read by the fault manager"
    ``part_fault_region_valid_o``, out, "high in every wait cycle, when an abort can be taken"
    ``part_fault_switch_o``, out, one-cycle pulse in the first cycle of the new masks
+   ``fault_part_abort_next_i``, in, "the fault manager's abort condition, a cycle ahead of ``fault_part_abort_i``, no switch while high"
    ``fault_part_published_i``, in, "one-cycle pulse, the update after the switch is visible at the ports"
    "``part_all_free_mask_o``, ``part_fabric_forced_o``", out, "active masks and forced bits, registered"
 

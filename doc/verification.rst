@@ -105,6 +105,18 @@ Each test checks delivery against the model as above, and the outcome named here
    ``test_perf``, "Zero-load latency on eight pairs, stage m bypassed and enabled. The
    permutation j to j+1 mod 64 with 16-beat packets. Its excess is taken over the zero-load
    latency of every fourth pair, the smallest standing for the pairs not measured."
+   ``test_release``, "The register header after reset, ``VERSION``, reset asserted between
+   edges, the edges of partition commands, busy rules, label commits swept across a
+   command, and the ejection-link events."
+   ``test_end_to_end``, "Acknowledgments with a bad CRC-6, four outstanding packets per
+   source, status reports of many ports and of one port meeting in a cycle, a code-4
+   report followed by a late delivery, and one report for a multicast at the retry limit."
+   ``test_fault_events``, "Labels from error counts with the watchdog limit 0, injection
+   misroute and overflow events with their clear rules, ``OVERFLOW_EVENT``,
+   ``FAULT_STATUS`` bits 0 and 1, and a threshold of 0."
+   ``test_partition_events``, "Software and label aborts against the timeout and the
+   switch at exact edges, both aborts together, and the multicast token across a split
+   and a merge."
 
 Measurements
 ============

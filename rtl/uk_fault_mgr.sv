@@ -28,6 +28,7 @@ module uk_fault_mgr
     input  logic [AddrWidth-1:0] part_fault_region_mask_i,
     input  logic                 part_fault_switch_i,        // region masks switched this cycle
     output logic                 fault_part_abort_o,
+    output logic                 fault_part_abort_next_o,    // abort raised on the next edge
     output logic                 fault_part_published_o,     // update after a switch at the ports
 
     // LINK EVENTS
@@ -580,13 +581,16 @@ module uk_fault_mgr
 
   // PARTITION COMMAND ABORT
   // A command waiting to drain is aborted while an update that touches its region is
-  // between its calculation and its publication.
+  // between its calculation and its publication. The controller sees the condition a
+  // cycle ahead of the abort, so it never switches in the cycle the abort arrives.
+  assign fault_part_abort_next_o = part_fault_region_valid_i && update_open &&
+      (|(calc_bump_q & in_region));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_part_abort_o <= 1'b0;
     end else begin
-      fault_part_abort_o <= part_fault_region_valid_i && update_open &&
-          (|(calc_bump_q & in_region));
+      fault_part_abort_o <= fault_part_abort_next_o;
     end
   end
 

@@ -106,6 +106,7 @@ module uk_min
   logic [1:0]                         part_csr_error_code;
   logic                               part_fault_region_valid;
   logic                               fault_part_abort;
+  logic                               fault_part_abort_next;
   logic                               part_fault_switch;
   logic                               csr_part_abort;
   logic                               fault_part_published;
@@ -356,6 +357,7 @@ module uk_min
       .part_fault_region_mask_i  (part_fabric_region_mask),
       .part_fault_switch_i       (part_fault_switch),
       .fault_part_abort_o        (fault_part_abort),
+      .fault_part_abort_next_o   (fault_part_abort_next),
       .fault_part_published_o    (fault_part_published),
       .fabric_fault_event_i      (fabric_fault_event),
       .rx_fault_event_i          (eject_event),
@@ -403,6 +405,7 @@ module uk_min
       .part_fault_switch_o      (part_fault_switch),
       .fabric_part_drained_i    (fabric_part_drained),
       .fault_part_abort_i       (fault_part_abort),
+      .fault_part_abort_next_i  (fault_part_abort_next),
       .fault_part_published_i   (fault_part_published),
       .tx_part_token_request_i  (tx_part_token_request),
       .tx_part_token_release_i  (tx_part_token_release),

@@ -39,6 +39,7 @@ module uk_part_ctl
     output logic                 part_fault_switch_o,        // region masks switched this cycle
     input  logic                 fabric_part_drained_i,
     input  logic                 fault_part_abort_i,
+    input  logic                 fault_part_abort_next_i,
     input  logic                 fault_part_published_i,     // update after the switch out
 
     // MULTICAST TOKEN
@@ -146,7 +147,7 @@ module uk_part_ctl
   assign timeout = (state_q == PART_DRAIN) && (csr_part_timeout_i != '0) &&
       (wait_count_q >= csr_part_timeout_i);
   assign switch_go = (state_q == PART_DRAIN) && quiet_ready && fabric_part_drained_i &&
-      !abort && !timeout;
+      !abort && !timeout && !fault_part_abort_next_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

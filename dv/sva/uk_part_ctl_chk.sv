@@ -26,6 +26,7 @@ module uk_part_ctl_chk
     input logic                                 part_fault_switch_o,
     input logic                                 fabric_part_drained_i,
     input logic                                 fault_part_abort_i,
+    input logic                                 fault_part_abort_next_i,
     input logic                                 fault_part_published_i,
     input logic [  NumPorts-1:0]                tx_part_token_request_i,
     input logic [  NumPorts-1:0]                part_tx_token_grant_o
@@ -177,6 +178,8 @@ module uk_part_ctl_chk
   ));
   a_switch_not_aborted :
   assert property (part_fault_switch_o |-> !$past(fault_part_abort_i) && !$past(csr_part_abort_i));
+  a_switch_not_before_abort :
+  assert property (part_fault_switch_o |-> !$past(fault_part_abort_next_i));
   a_switch_before_timeout :
   assert property (part_fault_switch_o |-> $past(
       (csr_part_timeout_i == '0) || (wait_q < csr_part_timeout_i)

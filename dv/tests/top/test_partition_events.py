@@ -448,7 +448,9 @@ async def test_label_abort_against_switch(dut):
     S, new from S + 1). Identical rounds then commit a region label on edges S - 8, S - 7,
     S - 6 and S - 5 after the go, whose step one is first out in the cycle before the switch,
     in the switch cycle, and one and two cycles after it. The model allows either result
-    for S - 6 (step one on the switch edge), and the notes' edges give done.
+    for S - 6 (step one on the switch edge). The label's dead marks and the new masks then
+    come out on the same edge, so the two meet in one cycle and the notes' table gives the
+    abort.
     """
     tb = await setup(dut, seed=725)
     apb = ApbPort(tb)
@@ -516,13 +518,14 @@ async def test_label_abort_against_switch(dut):
     tb.log.info(f"switch on edge {switch_edge} after the go with the consumer released on edge {RELEASE_EDGE}, "
                 f"reads {reads}")
 
-    # The round of edge S - 6 goes last: its step one comes right after the switch.
+    # The round of edge S - 6, whose step one meets the switch, goes last.
     outcomes = {}
     for commit_edge in (switch_edge - 8, switch_edge - 7, switch_edge - 5, switch_edge - 6):
         text = f"switch on edge {switch_edge}, commit on edge {commit_edge}"
         await tb.write("SW_LABEL0", REGION_LABEL.to_register())
+        # The new masks are read from the cycle after edge S, like step one after its edge.
         code, after = meeting_outcome(tb.config, UPPER_QUARTERS, abort=label_abort_cycle(commit_edge),
-                                      switch=switch_edge)
+                                      switch=switch_edge + 1)
         shifted = commit_edge - (switch_edge - SWITCH_EDGE_IDLE)
         allowed = [allowed_code for allowed_code, _ in
                    label_commit_outcomes(tb.config, REGION_BASE, REGION_MASK, UPPER_QUARTERS, REGION_LABEL, shifted)]

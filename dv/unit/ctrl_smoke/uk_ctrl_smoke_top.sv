@@ -69,6 +69,7 @@ module uk_ctrl_smoke_top
   logic      [ AddrWidth-1:0]                part_fabric_region_mask;
   logic                                      part_fault_region_valid;
   logic                                      fault_part_abort;
+  logic                                      fault_part_abort_next;
   logic                                      part_fault_switch;
   logic                                      fault_part_published;
   // The fabric and the transmitters are not in this testbench, so the stage-m cut and the
@@ -104,6 +105,7 @@ module uk_ctrl_smoke_top
       .part_fault_region_mask_i    (part_fabric_region_mask),
       .part_fault_switch_i         (part_fault_switch),
       .fault_part_abort_o          (fault_part_abort),
+      .fault_part_abort_next_o     (fault_part_abort_next),
       .fault_part_published_o      (fault_part_published),
       .fabric_fault_event_i        ('0),
       .rx_fault_event_i            (rx_event_i),
@@ -150,6 +152,7 @@ module uk_ctrl_smoke_top
       .part_fault_switch_o        (part_fault_switch),
       .fabric_part_drained_i      (1'b1),
       .fault_part_abort_i         (fault_part_abort),
+      .fault_part_abort_next_i    (fault_part_abort_next),
       .fault_part_published_i     (fault_part_published),
       .tx_part_token_request_i    (tx_part_token_request_i),
       .tx_part_token_release_i    (tx_part_token_release_i),

@@ -157,7 +157,7 @@ class PartModel:
             elif timeout and self.wait >= timeout:
                 self.phase = "idle"
                 pulses["error"], self.code = 1, ERROR_TIMEOUT
-            elif self.quiet_run >= QUIET_CYCLES and inputs["drained"]:
+            elif self.quiet_run >= QUIET_CYCLES and inputs["drained"] and not inputs["abort_next"]:
                 for port in region:
                     self.masks[port] = inputs["shadow"][port]
                 self.forced = forced_bits(self.masks)
@@ -186,6 +186,7 @@ class Bench:
         self.tx_idle = ALL_PORTS
         self.rx_idle = ALL_PORTS
         self.abort = 0
+        self.abort_next = 0
         self.user_abort = 0
         self.publish_delay = PUBLISH_DELAY
         self.publish_at = None
@@ -260,6 +261,7 @@ class Bench:
         dut.rx_part_idle_i.value = self.rx_idle
         dut.fabric_part_drained_i.value = self.drained()
         dut.fault_part_abort_i.value = self.abort
+        dut.fault_part_abort_next_i.value = self.abort_next
         dut.csr_part_abort_i.value = self.user_abort
         dut.fault_part_published_i.value = self.published()
         dut.tx_part_token_request_i.value = self.request
@@ -298,7 +300,7 @@ class Bench:
         self.drive()
         inputs = {"command": self.command, "shadow": list(self.shadow), "timeout": self.timeout,
                   "tx_idle": self.tx_idle, "rx_idle": self.rx_idle, "drained": self.drained(),
-                  "abort": self.abort, "user_abort": self.user_abort,
+                  "abort": self.abort, "abort_next": self.abort_next, "user_abort": self.user_abort,
                   "published": self.published()}
         self.model.step(inputs)
         await RisingEdge(self.dut.clk_i)
@@ -545,6 +547,22 @@ async def test_abort(dut):
     assert not any(out["switch"] for out in bench.trace[-12:])
     assert bench.out["masks"] == [ALL_FREE] * NUM_PORTS
     bench.abort = 0
+    await idle_cycles(bench, 3)
+
+    # The fault manager's abort condition in the switch cycle holds the switch, and its
+    # registered abort on the next edge ends the command
+    start = bench.cycle
+    switch_cycle = start + 2 + QUIET_CYCLES - 1
+
+    def abort_after_condition(bench):
+        bench.abort_next = int(bench.cycle == switch_cycle)
+        bench.abort = int(bench.cycle == switch_cycle + 1)
+
+    result, code, _ = await bench.run_command(0, 0x3F, split, abort_after_condition)
+    assert (result, code) == ("error", ERROR_ABORT)
+    assert not any(out["switch"] for out in bench.trace[-12:])
+    assert bench.out["masks"] == [ALL_FREE] * NUM_PORTS
+    bench.abort = bench.abort_next = 0
     await idle_cycles(bench, 3)
 
     # Abort outside the wait is ignored: while idle and while waiting for publication
@@ -904,11 +922,12 @@ async def test_random_commands(dut):
         def ports(bench, activity=activity, abort_at=abort_at, user_abort_at=user_abort_at):
             activity(bench)
             bench.abort = int(bench.cycle == abort_at)
+            bench.abort_next = int(abort_at is not None and bench.cycle + 1 == abort_at)
             bench.user_abort = int(bench.cycle == user_abort_at)
 
         result, code, _ = await bench.run_command(base, mask, new, ports)
         results[(result, code)] = results.get((result, code), 0) + 1
-        bench.abort = bench.user_abort = 0
+        bench.abort = bench.abort_next = bench.user_abort = 0
         await idle_cycles(bench, rng.randint(0, 4))
     dut._log.info("results: %s", results)
     assert len(results) == 4, results

@@ -251,7 +251,7 @@ Weaknesses found by the designers, the verifiers and review:
   so a partition is bumped twice. Box faults are inferred from two links only at stage 0
   and at stage m.
 - Labels that the fault manager makes from error counts are not refused while the
-  watchdog limit is zero; only software commits are.
+  watchdog limit is zero; only software commits are (`test_fault_events`).
 - An event in a leak-tick cycle is neither counted nor leaked by the fault manager's
   counters.
 - A `PORT_FAULT` bit is the OR of a port's two links; software reads `LINK_EVENT[p]` to
@@ -280,16 +280,16 @@ Weaknesses found by the designers, the verifiers and review:
 - Some lines that every test runs are counted as never reached by Verilator's coverage
   (loop bodies in `always_comb` blocks and lines in functions), and a few arms have no
   test yet (`doc/verification.rst`, Coverage).
-- Some claims of the interface and register notes are tested only in the unit benches or
-  the model's tests, not at the top level: status code 6 (memory error), the discard of
-  acknowledgments with a bad CRC-6, four same-cycle partition events (label abort against
-  switch, software abort against timeout, label abort against timeout, both aborts
-  together), the multicast token rules, the limit of four outstanding packets per source,
-  labels made from error counts while the watchdog limit is 0, injection-link misroute
-  and overflow events, one status report per cycle, interrupt bit 7 with
-  `OVERFLOW_EVENT`, `FAULT_STATUS` bit 0 and a threshold of 0. No test covers the command
-  bound after a switch (2 x 16,383 + 16 cycles), a code-4 report followed by a late
-  delivery, or `FAULT_STATUS` bit 1 cleared in the cycle of a new overflow.
+- Two claims of the interface note are tested only in the unit benches. Status code 6
+  (memory error) needs a bad word in the retransmission buffer, which sits inside
+  `uk_ni_tx`, a hierarchical block whose internals the top-level build does not expose.
+  Injection-link events with the stage-m box in the path need the link from a transmitter
+  to its stage-m box, which is not a fabric link tap (`fabric_smoke.port_link_events`).
+- The multicast token's quiet time of 8 cycles is checked at the top level only as a lower
+  bound, and that two reports of one port fell due in one cycle is inferred from each
+  report's latency measured alone (`test_partition_events`, `test_end_to_end`).
+- No test reaches the command bound after a switch (2 x 16,383 + 16 cycles). It would need
+  about 32,800 cycles, or about 34 minutes of the two-core CI.
 - A label commit racing a partition command aborts it only while the label's update is
   between its two steps in a wait cycle (`doc/registers.rst`, Partition commands). For a
   label published exactly on the edge the hold begins, abort or switch is left open.
