@@ -389,8 +389,10 @@ A fault label in the region ends the command with code 3 and nothing switched wh
 cycle of the wait, the fault manager has put out the label's dead marks (its first step)
 but not yet the label itself (its second step). A label whose first step comes after the
 switch does not end the command, and is published after done under the new partitions.
-On an idle region a ``FAULT_COMMIT`` that completes after the go therefore never aborts
-the command. The register note (partition commands) gives the edges for earlier commits.
+A first step on the edge on which the masks would switch also ends the command, because
+the controller takes no switch while the fault manager prepares a first step for the
+region. On an idle region a ``FAULT_COMMIT`` that completes on the 2nd edge after the go
+or later therefore never aborts the command. The register note (partition commands) gives the edges for earlier commits.
 
 A rejected command reports on the 2nd edge after the write.
 ``PART_STATUS`` shows a result from the edge after it is reported, so a read that completes

@@ -375,8 +375,11 @@ The wait runs from the 2nd edge after the go up to the switch cycle, the cycle b
 its write and the label after the 14th, or later when stage-m boxes have to switch in
 first (see fault configuration). On an idle region, counting edges from the go:
 
-- a ``FAULT_COMMIT`` that completes after the go never aborts the command, because its
-  first step comes after the switch. The fault manager cuts its update short at the
+- a ``FAULT_COMMIT`` that completes on the 2nd edge after the go or later never aborts the
+  command, because its first step comes after the switch. One completing on the 1st edge,
+  which one APB port cannot do, puts its first step out on the switch edge and aborts it,
+  because the controller takes no switch while the fault manager prepares a first step
+  for the region. The fault manager cuts its update short at the
   switch and runs it again after the region's update, so the label appears in ``LABEL``
   after the command is done and is published under the new partitions;
 - a ``FAULT_COMMIT`` that completes 1 to 11 edges before the go always aborts it;

@@ -184,13 +184,12 @@ def test_label_commit_against_the_switch():
     def codes(edge, published=(None, None)):
         return sorted(code for code, _ in label_commit_outcomes(config, 32, 0x1F, halves, label, edge, published))
 
-    for edge in range(-11, 1):
+    for edge in range(-11, 2):
         assert codes(edge) == [PART_ERROR_ABORTED], edge
     assert codes(-12) == [PART_ERROR_NONE, PART_ERROR_ABORTED]
     assert codes(-12, (3, 5)) == [PART_ERROR_ABORTED]
     assert codes(-80, (-67, -64)) == [PART_ERROR_NONE]
     assert codes(-80) == [PART_ERROR_NONE, PART_ERROR_ABORTED]
-    assert codes(1) == [PART_ERROR_NONE, PART_ERROR_ABORTED]
     for edge in range(2, 12):
         assert codes(edge) == [PART_ERROR_NONE], edge
     # Outside the region never aborts.

@@ -267,8 +267,9 @@ def label_commit_outcomes(config, base, mask, new_masks, label, edge, published=
     Step one appears after the 6th edge from the commit. The labels appear in LABEL after
     the 14th, or later when a stage-m box has to switch in first, so `published` may
     narrow that edge (earliest, latest, from the go) to what the registers showed. Labels
-    that appear on the hold's edge, or a step one on the switch edge, leave the order free
-    and both outcomes are allowed. Returns a list of (code, configuration after).
+    that appear on the hold's edge leave the order free and both outcomes are allowed. A
+    step one on the switch edge meets the switch and aborts the command. Returns a list of
+    (code, configuration after).
     """
     switched = partition_command_outcome(config, base, mask, new_masks)
     aborted = partition_command_outcome(config, base, mask, new_masks, aborted=True)
@@ -280,7 +281,7 @@ def label_commit_outcomes(config, base, mask, new_masks, label, edge, published=
     outcomes = []
     if latest is None or latest >= HOLD_EDGE:
         outcomes.append(aborted)
-    if earliest <= HOLD_EDGE or step_one == SWITCH_EDGE_IDLE:
+    if earliest <= HOLD_EDGE:
         outcomes.append(switched)
     return outcomes
 
