@@ -291,7 +291,8 @@ Weaknesses found by the designers, the verifiers and review:
 - No test reaches the command bound after a switch (2 x 16,383 + 16 cycles). It would need
   about 32,800 cycles, or about 34 minutes of the two-core CI.
 - A label commit racing a partition command aborts it only while the label's update is
-  between its two steps in a wait cycle (`doc/registers.rst`, Partition commands). For a
+  between its two steps in a wait cycle, or when its first step comes out on the switch
+  edge (`doc/registers.rst`, Partition commands). For a
   label published exactly on the edge the hold begins, abort or switch is left open.
 - The protocol models are bounded (at most five packets per pair, one loss, two faults,
   two members with three multicast values).
