@@ -227,11 +227,13 @@ with a missing report counts as failed.
 Results by unit
 ---------------
 
-The rows come from ``syn/synth.sh LAYOUT=1`` on revision ``9c83b37``, read with
-``syn/summary.sh layout``. The runs used two threads each, with up to three runs side
-by side on a shared machine. Slacks are in ns. Cells exclude filler and decap cells,
-and utilization is the cell and macro area over the core area. Run time is the sum of
-the flow's steps.
+The rows come from ``syn/synth.sh LAYOUT=1`` on revision ``14b369e``, read from each
+run's ``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. The runs used two
+threads each (``uk_ni_tx`` four), with up to six runs side by side on the six cores that
+a two-core CI run left free. Slacks are in ns. Cells exclude filler and decap cells, and
+utilization is the cell and macro area over the core area. Run time is the sum of the
+flow's steps. The later change to the label abort (design review, RV-7) adds one input
+to ``uk_part_ctl`` and one output to ``uk_fault_mgr``. Neither was laid out again.
 
 .. list-table:: Results of ``make pnr`` by unit
    :header-rows: 1
@@ -262,49 +264,82 @@ the flow's steps.
      - 0
      - 76
      - met
+   * - ``uk_box``, ``stage_i`` live
+     - 64
+     - 5,287
+     - 90,539
+     - 44.6%
+     - 2.53 / 6.60
+     - 0.44 / 0.19
+     - 6.61 / 0.73
+     - 8.68 / 0.40
+     - 48 / 8
+     - 0
+     - 66
+     - met
+   * - ``uk_ni_rx``
+     - 64
+     - 5,323
+     - 121,460
+     - 43.7%
+     - 4.21 / 6.95
+     - 0.47 / 0.19
+     - 6.22 / 0.98
+     - 8.53 / 0.47
+     - 151 / 8
+     - 0
+     - 58
+     - met
 
-* The box block keeps the same figures as on the earlier revision ``c683124``, because
-  the box RTL did not change apart from the package. Its worst setup path runs from
-  ``in_dead_i[1]`` to an input FIFO's count, and its typical corner, which the fabric
-  reads in synthesis, keeps 5.18 ns of setup and 0.30 ns of hold.
-* The reset tree is buffered to a fanout of 8, and recovery keeps 7.78 ns at the slow
-  corner with the 2.5 ns input budget on ``rst_ni``.
+* The box block's worst setup path runs from ``in_dead_i[1]`` to an input FIFO's count,
+  and its typical corner, which the fabric reads in synthesis, keeps 5.18 ns of setup
+  and 0.30 ns of hold. The same three units gave the same figures on the earlier
+  revision ``c683124``.
+* Every reset tree is buffered to a fanout of 8, and recovery keeps at least 6.2 ns at
+  the slow corner with the 2.5 ns input budget on ``rst_ni``.
 
-The other runs of this revision had not finished when this note was written. They are
-listed with the step they had reached, and none of them has a figure.
+The other units did not finish, on this revision or on ``9c83b37`` before it, and have
+no figure. Detailed routing is where they stall. The box needs four iterations of the
+detailed router, from 2,891 violations after the first, in 37 minutes. The larger units
+start from about one violation per cell, and each iteration takes one to two hours on
+two threads.
 
-* ``uk_ni_tx`` at 64 ports with its two SRAM macros: in detailed routing, first
-  iteration.
-* ``uk_part_ctl`` at 64 ports: in detailed routing, first iteration.
-* The fabric at 16 ports, above the box block: in global routing (third run). Its die
-  is 5.04 mm on a side for 13,260 cells of its own and the 40 boxes.
-* ``uk_csr`` at 64 ports, ``uk_fault_mgr`` at 16 ports, ``uk_box`` at 64 ports and
-  ``uk_ni_rx``: not started, because they queue behind the runs above.
+.. list-table:: Runs that did not finish
+   :header-rows: 1
 
-The fabric run was started three times on this revision.
+   * - unit
+     - ports
+     - area (um2), utilization
+     - reached
+   * - ``uk_part_ctl``
+     - 64
+     - 182,552, 40%
+     - still in detailed routing when this note was written, after 3 h 14 min: 29,328
+       violations after the first iteration, 19,430 after the second, 18,796 at 70% of
+       the third
+   * - ``uk_fault_mgr``
+     - 16
+     - 360,126, 39%
+     - stopped after 2 h 22 min of detailed routing: 27,948 violations after the first
+       iteration, 25,160 at 40% of the second
+   * - ``uk_ni_tx`` with two SRAM macros
+     - 64
+     - 459,751, 40%
+     - stopped after 74 minutes of detailed routing, at 60% of the first iteration
+       with 12,748 violations, to free cores for the runs above
+   * - ``uk_fabric`` above the box block
+     - 16
+     - 10,346,750, 41%
+     - stopped in global routing, to free cores; its box block signed off (above)
+   * - ``uk_csr``
+     - 64
+     - (34,292 cells in synthesis)
+     - not started
 
-* The first stopped after 13 s. The flow hands its command line to the box run, so the
-  box run took the fabric netlist from ``NETLISTS`` and found no ``uk_box`` module in
-  it. ``syn/config.mk`` now drops ``NETLISTS`` for the box run.
-* The second built the box block, which signed off. A run from ``NETLISTS`` has no
-  canonicalized netlist, though, so make took its synthesis as out of date in every
-  call, and each step of ``syn/synth.sh`` repeated every earlier one. It was stopped
-  while its routing step placed the fabric for the third time. ``syn/synth.sh`` now
-  runs the whole flow in one make call.
-* The third reuses the box block.
-
-Two units were laid out only on the earlier revision ``c683124``, with the same flow
-settings, and both signed off. Their RTL has not changed since, apart from the package,
-and their synthesis results above are the same cell for cell, but they were not run
-again.
-
-=============================== ===== ===== ======== ===== ============ ============ ==== =====
-unit (revision ``c683124``)     ports cells area     util. setup slow / hold slow /  DRC  run
-                                            (um2)    (%)   fast         fast              (min)
-=============================== ===== ===== ======== ===== ============ ============ ==== =====
-``uk_box``, ``stage_i`` live    64    5,287 90,539   44.6  2.53 / 6.60  0.44 / 0.19  0    75
-``uk_ni_rx``                    64    5,323 121,460  43.7  4.21 / 6.95  0.47 / 0.19  0    64
-=============================== ===== ===== ======== ===== ============ ============ ==== =====
+Each of these is the second attempt on a unit, after the runs on ``9c83b37`` stopped in
+the first iteration of detailed routing (``uk_ni_tx``, ``uk_part_ctl``) or in global
+routing (the fabric). The miss is listed in the README. Lower utilization or a wider
+routing stack (Metal4 and Metal5 carry under 3% of the box's wire) were not tried.
 
 Gate-level checks
 =================
@@ -317,8 +352,9 @@ form takes its inputs through the specify block. The fabric's link taps keep the
 names through synthesis (``syn/blackboxes.tcl``), so the test forces a link where the
 RTL tests do. The tests are in ``syn/test_gates.py``.
 
-On revision ``9c83b37`` the netlist has 207,806 cells and 4.28 mm2 and took 20 minutes
-on one thread at 1.0 GB. The simulation took 318 s.
+On revision ``fc851bd`` the netlist has 209,615 cells and 4.29 mm2 and took 76 minutes
+at 1.0 GB, beside four layout runs. The simulation took 251 s. Both tests also passed on
+``9c83b37`` (207,806 cells).
 
 .. list-table::
    :header-rows: 1

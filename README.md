@@ -143,37 +143,37 @@ reset tree buffered:
 | unit | ports | cells | area (um²) | utilization | setup slow / fast (ns) | hold slow / fast (ns) | run (min) | result |
 |---|---|---|---|---|---|---|---|---|
 | `uk_box`, the block hardened for the fabric | 16 | 5,220 | 89,377 | 44.6% | 2.13 / 6.65 | 0.39 / 0.17 | 76 | met |
-| `uk_ni_tx` with two SRAM macros | 64 | | | | | | | not finished (first iteration of detailed routing) |
-| `uk_part_ctl` | 64 | | | | | | | not finished (first iteration of detailed routing) |
-| `uk_fabric` above its box blocks | 16 | | | | | | | not finished (global routing) |
-| `uk_csr`, `uk_fault_mgr` (16 ports), `uk_box` (64 ports), `uk_ni_rx` | | | | | | | | not started on this revision |
+| `uk_box`, `stage_i` live | 64 | 5,287 | 90,539 | 44.6% | 2.53 / 6.60 | 0.44 / 0.19 | 66 | met |
+| `uk_ni_rx` | 64 | 5,323 | 121,460 | 43.7% | 4.21 / 6.95 | 0.47 / 0.19 | 58 | met |
+| `uk_part_ctl` | 64 | | 182,552 placed | 40% | | | | missed: in the third iteration of detailed routing after 3 h 14 min (19,430 violations after the second) |
+| `uk_fault_mgr` | 16 | | 360,126 placed | 39% | | | | missed: stopped in the second iteration of detailed routing (25,160 violations) |
+| `uk_ni_tx` with two SRAM macros | 64 | | 459,751 placed | 40% | | | | missed: stopped in the first iteration of detailed routing (12,748 violations at 60%) |
+| `uk_fabric` above its box blocks | 16 | | 10,346,750 placed | 41% | | | | missed: stopped in global routing |
+| `uk_csr` | 64 | 34,292 in synthesis | | | | | | not started |
 
-On an earlier revision whose box and receiver RTL differs from this one only in the
-package, `uk_box` at 64 ports (5,287 cells, setup 2.53 / 6.60 ns, hold 0.44 / 0.19 ns,
-75 min) and `uk_ni_rx` (5,323 cells, setup 4.21 / 6.95 ns, hold 0.47 / 0.19 ns, 64 min)
-signed off in `make pnr`. They were not laid out again.
+These rows are from revision 14b369e. The later label-abort change adds one input to
+`uk_part_ctl` and one output to `uk_fault_mgr`, which were not laid out again.
 
-The gate-level checks passed on the block's netlist at 8 ports (`make pnr`, last step,
-207,806 cells, `syn/gate_sim.py`). From X in Icarus, 190 of 199 control outputs are
-unknown before reset, and all 199 are known in each of the 64 cycles after it. A bit
-stuck on stage-2 link 5 under 60% load was labelled after 64 cycles, and the 5 affected
-flows resumed within 238 cycles (limit 1,500), with every delivery checked against the
-reference model.
+The gate-level checks passed on the block's netlist at 8 ports of this revision (`make
+pnr`, last step, 209,615 cells, `syn/gate_sim.py`). From X in Icarus, 190 of 199 control
+outputs are unknown before reset, and all 199 are known in each of the 64 cycles after
+it. A bit stuck on stage-2 link 5 under 60% load was labelled after 64 cycles, and the 5
+affected flows resumed within 238 cycles (limit 1,500), with every delivery checked
+against the reference model.
 
 Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
-| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 102 min 33 s, missed: top-level build done at 31 min, tests and unit benches done at 72 min, mutants 30 min (the proofs ended at 16.5 min, beside the build) |
-| `.ci/run` from a clean clone, 6 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | 39 min 02 s: top-level build done at 11 min, tests and unit benches at 26 min, mutants 13 min (not measured on 8 cores at this landing) |
-| top-level simulation speed with coverage (`test_perf`, `make test`) | | 229 ns of simulated time a second in the 2-core run (455 ns in the 2-core run of the previous landing, 1,170 ns without coverage on an idle machine) |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`), other cores loaded | at most 75 minutes, cut at 120 | 121 min 34 s, missed: top-level build done at 36 min, tests and unit benches done at 86 min, mutants 39 min (the proofs ended at 21 min, beside the build) |
+| top-level simulation speed with coverage (`test_perf`, `make test`) | | 242 ns of simulated time a second in the loaded 2-core run (1,170 ns without coverage on an idle machine) |
 
-The CI runs were measured from clean clones with `taskset -c 0,1 env -u HOME bash
-.ci/run` and `taskset -c 2-7 env -u HOME bash .ci/run` on one 8-core machine. During the
-two-core run the other six cores carried layout runs, synthesis and other test builds
-(load average 9 to 30), and for its last 25 minutes the six-core run. The six-core run
-had those cores to itself apart from the end of the two-core run. Both closed with
-390 passed, 0 failed.
+The CI run was measured from a clean clone of this revision's tests and RTL with
+`taskset -c 0,1 env -u HOME bash .ci/run` on one 8-core machine. The other six cores
+carried four layout runs, a gate-level synthesis and, for its last 11 minutes, a second
+two-core run on cores 6 and 7 (load average 10 to 17). It closed with 409 passed,
+0 failed. The second run, beside one layout run only, had not finished when this
+revision landed.
 
 ## Known issues
 
@@ -192,23 +192,27 @@ Not built yet:
   the abstract fabric cannot carry the pair. Delivery and order across the fabric rest on
   the unbounded box proofs, the box checker on all 224 boxes in simulation and the tests
   (`doc/verification.rst`, Formal proofs).
-- `make pnr` on this revision signed off only the box block of the fabric. `uk_ni_tx`,
-  `uk_part_ctl` and the fabric at 16 ports had not finished after about three hours on
-  two threads each, beside the other work of the machine, and `uk_csr`, `uk_fault_mgr`
-  at 16 ports, `uk_box` at 64 ports and `uk_ni_rx` were not started. `uk_box` and
-  `uk_ni_rx` signed off on an earlier revision. The links between boxes are timed only
-  by `make synth`, before placement.
+- `make pnr` signed off `uk_box` (as the fabric's block and at 64 ports) and `uk_ni_rx`.
+  The second attempts at `uk_part_ctl` and `uk_ni_tx` at 64 ports, `uk_fault_mgr` and
+  the fabric at 16 ports did not finish (`doc/synthesis.rst`, Layout). Detailed routing
+  starts from about one violation per cell in these units and takes one to two hours
+  per iteration on two threads. `uk_part_ctl` was still routing with 18,796 violations
+  after 3 h 14 min, and the others were stopped with 12,748 to 25,160 violations left or
+  in global routing to free cores. `uk_csr` was not started. Lower utilization and more
+  routing on Metal4 and Metal5 were not tried.
+  The links between boxes are timed only by `make synth`, before placement.
 
 Missed targets:
-- The two-core CI run took 102 min 33 s against the 75-minute target, on a machine whose
-  other cores were busy (the previous landing's run took 71 min 54 s). The
-  coverage-instrumented top-level build took 31 minutes, the tests and unit benches
-  41 more, and the mutants 30. A two-core run on an idle machine was not measured, and
-  no step was cut to meet the target.
+- The two-core CI run with the other cores loaded took 121 min 34 s, over the 75-minute
+  target and over the 120-minute cut of CI. The coverage-instrumented
+  top-level build took 36 minutes, the tests and unit benches 50 more, and the mutants
+  39. This landing added 19 top-level tests (about 10 minutes of the two-core run). No
+  step was cut to meet the target.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - `make synth` times the block stitched from the unit netlists at 64 ports, so paths
-  between units are measured. Before buffering, setup misses at the slow corner by
+  between units are measured (on revision 14b369e, not re-run after the label-abort
+  change). Before buffering, setup misses at the slow corner by
   10.65 ns into the transmitters, 6.82 ns into `uk_csr` (to `apb_prdata_o`) and 0.91 ns
   into the fabric (a fault-state register bit with 512 loads). The worst path is the
   fabric's stage-m activity flags (`fabric_all_stagem_active_o`), which leave the fabric
