@@ -211,8 +211,8 @@ Missed targets:
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - `make synth` times the block stitched from the unit netlists at 64 ports, so paths
-  between units are measured (on revision 14b369e, not re-run after the label-abort
-  change). Before buffering, setup misses at the slow corner by
+  between units are measured (on the previous landing's RTL, not re-run after the
+  label-abort change). Before buffering, setup misses at the slow corner by
   10.65 ns into the transmitters, 6.82 ns into `uk_csr` (to `apb_prdata_o`) and 0.91 ns
   into the fabric (a fault-state register bit with 512 loads). The worst path is the
   fabric's stage-m activity flags (`fabric_all_stagem_active_o`), which leave the fabric
