@@ -145,6 +145,39 @@ class Probe:
         self.running = False
 
 
+class HeadLog:
+    """Heads of one VC that a port sends, seen on the stage-m output links it can use."""
+
+    def __init__(self, tb, port, ack=False):
+        self.port = port
+        self.ack = ack
+        self.entries = []
+        self.listeners = []
+        stage_m = tb.config.m
+        handles = {link: tb.link_flit(stage_m, link) for link in (port, port ^ 1)}
+        self.probe = Probe(tb, handles, self._watch)
+
+    def _watch(self, key, value, cycle):
+        if is_valid(value) and bit(value, FLIT_HEAD) and bit(value, FLIT_VC) == int(self.ack):
+            header = head_header(value)
+            if header.source == self.port:
+                self.entries.append((cycle, header))
+                for listener in self.listeners:
+                    listener(cycle, header)
+
+    def to(self, dest, after=0):
+        return [header for cycle, header in self.entries if header.dest == dest and cycle >= after]
+
+    def new(self):
+        return [(cycle, header) for cycle, header in self.entries if not header.retransmit]
+
+    def resent(self, dest):
+        return [(cycle, header) for cycle, header in self.entries if header.retransmit and header.dest == dest]
+
+    def stop(self):
+        self.probe.stop()
+
+
 def conservation_check(tb, enable):
     """Credit conservation in the fabric checker; a forced link breaks it on purpose."""
     try:

@@ -444,6 +444,25 @@ def flit_value(data, vc=0, head=False, tail=False, poison=False):
     return (value << 32 | data) << 1 | data_parity
 
 
+class IrqWatch:
+    """Cycles in which irq_o is high."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.high = []
+        tb.cycle_hooks.append(self.sample)
+
+    def sample(self, cycle):
+        if unsigned(self.tb.dut.irq_o):
+            self.high.append(cycle)
+
+    def since(self, cycle):
+        return [high for high in self.high if high >= cycle]
+
+    def stop(self):
+        self.tb.cycle_hooks.remove(self.sample)
+
+
 async def setup(dut, seed):
     tb = Testbench(dut, seed)
     await tb.start()
@@ -451,4 +470,4 @@ async def setup(dut, seed):
     return tb
 
 
-__all__ = ["TEST_TIMEOUT_US", "Testbench", "TestFailure", "field", "flit_value", "scale", "set_bits", "setup", "unsigned"]
+__all__ = ["TEST_TIMEOUT_US", "IrqWatch", "Testbench", "TestFailure", "field", "flit_value", "scale", "set_bits", "setup", "unsigned"]

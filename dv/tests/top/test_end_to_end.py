@@ -4,6 +4,7 @@ from faults import (
     FLIT_HEAD,
     FLIT_VC,
     Faults,
+    HeadLog,
     Probe,
     Tamper,
     bit,
@@ -12,7 +13,6 @@ from faults import (
     conservation_check,
     fault_setup,
     flit_data,
-    head_header,
     is_valid,
     with_data,
 )
@@ -32,35 +32,6 @@ COPY_MARK = 0x40  # top seq bit, a multicast copy sent in the unicast space
 
 
 # LINK LOGS
-class HeadLog:
-    """Heads of one VC that a port sends, seen on the stage-m output links it can use."""
-
-    def __init__(self, tb, port, ack=False):
-        self.port = port
-        self.ack = ack
-        self.entries = []
-        self.listeners = []
-        handles = {link: tb.link_flit(STAGE_M, link) for link in (port, port ^ 1)}
-        self.probe = Probe(tb, handles, self._watch)
-
-    def _watch(self, key, value, cycle):
-        if is_valid(value) and bit(value, FLIT_HEAD) and bit(value, FLIT_VC) == int(self.ack):
-            header = head_header(value)
-            if header.source == self.port:
-                self.entries.append((cycle, header))
-                for listener in self.listeners:
-                    listener(cycle, header)
-
-    def new(self):
-        return [(cycle, header) for cycle, header in self.entries if not header.retransmit]
-
-    def resent(self, dest):
-        return [(cycle, header) for cycle, header in self.entries if header.retransmit and header.dest == dest]
-
-    def stop(self):
-        self.probe.stop()
-
-
 class AckLog:
     """Acknowledgments that reach a port on its ejection link (stage-0 output link `port`)."""
 

@@ -18,7 +18,7 @@ from faults import (
     wait_register,
 )
 from partitions import ApbPort, write_refused
-from tb import PRIVILEGED, TEST_TIMEOUT_US, TestFailure, flit_value, unsigned
+from tb import PRIVILEGED, TEST_TIMEOUT_US, IrqWatch, TestFailure, flit_value, unsigned
 from uk_model import PRIMARY, SECONDARY, Header, Label, pair_reachable, path_links, select_path
 from uk_model.registers import (
     IRQ_FIFO_OVERFLOW,
@@ -119,25 +119,6 @@ async def check_no_published_labels(tb, where):
     labels = [label for label in await published_labels(tb) if label is not None]
     if labels:
         raise TestFailure(f"{where}: labels {labels} published")
-
-
-class IrqWatch:
-    """Cycles in which irq_o is high."""
-
-    def __init__(self, tb):
-        self.tb = tb
-        self.high = []
-        tb.cycle_hooks.append(self.sample)
-
-    def sample(self, cycle):
-        if unsigned(self.tb.dut.irq_o):
-            self.high.append(cycle)
-
-    def since(self, cycle):
-        return [high for high in self.high if high >= cycle]
-
-    def stop(self):
-        self.tb.cycle_hooks.remove(self.sample)
 
 
 async def check_irq_output(tb, status):

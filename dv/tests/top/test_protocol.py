@@ -5,6 +5,7 @@ from faults import (
     FLIT_HEAD,
     FLIT_VC,
     Faults,
+    HeadLog,
     Probe,
     bit,
     commit_quietly,
@@ -19,29 +20,6 @@ from uk_model import Label, pair_reachable, path_links
 STAGE_M = 6
 SEQ_MASK = 0xF  # unicast numbers are the low four bits
 LONG_WATCHDOG = 4000  # above every hold below
-
-
-class HeadLog:
-    """Heads that a port sends, seen on the stage-m output links it can use."""
-
-    def __init__(self, tb, port, ack=False):
-        self.entries = []
-        self.ack = ack
-        self.port = port
-        handles = {(STAGE_M, link): tb.link_flit(STAGE_M, link) for link in (port, port ^ 1)}
-        self.probe = Probe(tb, handles, self._watch)
-
-    def _watch(self, key, value, cycle):
-        if is_valid(value) and bit(value, FLIT_HEAD) and bit(value, FLIT_VC) == int(self.ack):
-            header = head_header(value)
-            if header.source == self.port:
-                self.entries.append((cycle, header))
-
-    def to(self, dest, after=0):
-        return [header for cycle, header in self.entries if header.dest == dest and cycle >= after]
-
-    def stop(self):
-        self.probe.stop()
 
 
 def data_heads_from(source, dest):

@@ -2,7 +2,7 @@ import cocotb
 from cocotbext.apb import ApbProt
 
 from partitions import ApbPort, command_result, inject_heads, write_refused
-from tb import PRIVILEGED, TEST_TIMEOUT_US, setup, unsigned
+from tb import PRIVILEGED, TEST_TIMEOUT_US, IrqWatch, setup, unsigned
 from uk_model import Label
 from uk_model.registers import (
     IRQ_FIREWALL,
@@ -22,22 +22,6 @@ UNALIGNED = [0x001, 0x012, 0x073, 0x105, 0x302]
 UNPRIVILEGED = ApbProt.NONSECURE
 ALL_PROT = 0b111
 SPLIT = [0x1F] * 64  # 0-31 and 32-63
-
-
-class IrqWatch:
-    """Cycles in which irq_o is high."""
-
-    def __init__(self, tb):
-        self.tb = tb
-        self.high = []
-        tb.cycle_hooks.append(self.sample)
-
-    def sample(self, cycle):
-        if unsigned(self.tb.dut.irq_o):
-            self.high.append(cycle)
-
-    def seen_since(self, cycle):
-        return any(high >= cycle for high in self.high)
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -289,7 +273,7 @@ async def test_interrupt_clear_collision(dut):
         assert command_result(status) == (True, False, 0), f"PART_STATUS {status:#x}"
         if not left:
             # A clear that won must follow an event that software could see.
-            assert watch.seen_since(go), f"clear {delay} cycles after the go lost the done event"
+            assert watch.since(go), f"clear {delay} cycles after the go lost the done event"
         outcomes[delay] = bool(left)
         await tb.write("IRQ_STATUS", IRQ_PART_DONE)
         await tb.cycles(2)
