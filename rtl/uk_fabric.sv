@@ -3,7 +3,9 @@ module uk_fabric
   import uk_pkg::*;
 #(
     localparam int unsigned LogPorts = $clog2(NumPorts),
-    localparam int unsigned NumBoxes = NumPorts / 2
+    localparam int unsigned NumBoxes = NumPorts / 2,
+    localparam int unsigned LimitBoxes = (NumBoxes < 16) ? NumBoxes : 16,  // boxes per limit copy
+    localparam int unsigned LimitCopies = NumBoxes / LimitBoxes
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +34,7 @@ module uk_fabric
     output logic [  NumBoxes-1:0]               fabric_all_stagem_active_o,
     output logic [  NumBoxes-1:0]               fabric_all_stage0_active_o,
     output logic                                fabric_fault_switch_done_o,
-    input  logic [TimerWidth-1:0]               csr_fabric_watchdog_limit_i,
+    input  logic [    LogPorts:0][LimitCopies-1:0][TimerWidth-1:0] csr_fabric_watchdog_limit_i,
 
     // EVENTS
     output uk_link_event_t [  LogPorts:0][NumPorts-1:0]      fabric_fault_event_o,
@@ -211,7 +213,7 @@ module uk_fabric
           .out_dead_i        (out_dead),
           .out_hold_i        (out_hold),
           .out_resync_i      (out_resync),
-          .watchdog_limit_i  (csr_fabric_watchdog_limit_i),
+          .watchdog_limit_i  (csr_fabric_watchdog_limit_i[stage][box/LimitBoxes]),
           .in_gen_i          (in_gen),
           .in_parity_error_o (in_parity_error),
           .in_misroute_o     (in_misroute),

@@ -43,13 +43,24 @@ module uk_fabric_report
   // A healthy stage-m box whose enable fell is left out of switch done. No port uses it
   // once the enable is low, and it finishes its leave on its own, so a leave that waits
   // for its partition's traffic does not hold up the updates of other partitions.
+  // The flag is registered like every signal that leaves the fabric, so it describes the
+  // previous cycle. The fault manager's minimum wait covers the extra cycle.
   logic [NumBoxes-1:0] stagem_done;
+  logic switch_done;
 
   assign stagem_done = (~stagem_enable_i & ~stagem_fault_i) |
       (stagem_settled_i & ~(stagem_in_path_i ^ stagem_enable_i));
 
-  assign switch_done_o = (&stagem_done) && (&stage0_settled_i) &&
+  assign switch_done = (&stagem_done) && (&stage0_settled_i) &&
       (stage0_in_path_i == ~stage0_bypass_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_done_o <= 1'b0;
+    end else begin
+      switch_done_o <= switch_done;
+    end
+  end
 
   // LINK EVENTS
   // Parity, misroute and overflow come from the link's receiver and the watchdog from its

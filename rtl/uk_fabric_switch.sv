@@ -16,7 +16,7 @@ module uk_fabric_switch
     input logic [1:0]             downstream_data_idle_i, // receiver data FIFO empty, link idle
 
     output logic              in_path_o,
-    output logic              active_o,           // in the path and staying there
+    output logic              active_o,           // in the path and staying there, registered
     output logic              connect_o,
     output logic [NumVcs-1:0] upstream_hold_o,
     output logic              upstream_resync_o,
@@ -49,6 +49,8 @@ module uk_fabric_switch
   logic [1:0] abort_d;
   logic [1:0] abort_done_q;
   logic [1:0] abort_done_d;
+  logic active_q;
+  logic active_d;
 
   // STATUS QUALIFIERS
   // Every status must hold for two cycles in a row, so a receiver that reports empty
@@ -192,6 +194,13 @@ module uk_fabric_switch
     end
   end
 
+  // ACTIVITY FLAG
+  // Ports read the flag one cycle late, beside an enable of the current cycle. It
+  // therefore falls in the cycle before a leave can switch, while a returning target can
+  // still revert it, so a port that sees it high never commits a head to a box that is
+  // switching out. The acknowledgment VC is held then, so no head is sent meanwhile.
+  assign active_d = in_path_d && (state_d != StHoldAck) && (state_d != StSwitch);
+
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,6 +212,7 @@ module uk_fabric_switch
       resync_q     <= 1'b0;
       abort_q      <= '0;
       abort_done_q <= '0;
+      active_q     <= ResetInPath;
     end else begin
       state_q      <= state_d;
       init_done_q  <= 1'b1;
@@ -212,6 +222,7 @@ module uk_fabric_switch
       resync_q     <= resync_d;
       abort_q      <= abort_d;
       abort_done_q <= abort_done_d;
+      active_q     <= active_d;
     end
   end
 
@@ -223,9 +234,6 @@ module uk_fabric_switch
   assign box_resync_o      = resync_q || !in_path_q;
   assign abort_o           = abort_q;
   assign settled_o         = (state_q == StSteady) && init_done_q;
-
-  // A leave is decided by its switch cycle, and a target that returns then cannot keep the
-  // box. The box already reads as out, so no port commits a head to it.
-  assign active_o          = in_path_q && (state_q != StSwitch);
+  assign active_o          = active_q;
 
 endmodule

@@ -4,8 +4,10 @@ module uk_min
 #(
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
-    localparam int unsigned GroupPorts = 8,  // ports behind one fault state register
-    localparam int unsigned NumGroups = NumPorts / GroupPorts
+    localparam int unsigned GroupPorts = 4,  // ports behind one fault state register
+    localparam int unsigned NumGroups = NumPorts / GroupPorts,
+    localparam int unsigned LimitBoxes = (NumBoxes < 16) ? NumBoxes : 16,  // boxes per limit copy
+    localparam int unsigned LimitCopies = NumBoxes / LimitBoxes  // watchdog limit copies per stage
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -144,17 +146,22 @@ module uk_min
 
   // FAULT STATE REGISTERS
   // The published fault state and the configuration reach every interface and box one
-  // cycle late, through one register per group of eight ports and one for the fabric.
-  // The fault manager counts this cycle in its waits. The registers read the fault
-  // manager's own outputs.
+  // cycle late, through one register per group of four ports, a copy of the labels per
+  // port and one register for the fabric, whose watchdog limit has a copy per half
+  // stage. The fault manager counts this cycle in its waits. The registers read the
+  // outputs of the fault manager and the register block, and the group registers also
+  // carry the fabric's stage-m activity flags. The copies keep every register below 64
+  // loads in the units it feeds.
   typedef struct packed {
-    uk_label_t [NumLabels-1:0]                 labels;
     logic      [NumBoxes-1:0]                  stagem_enable;
+    logic      [NumBoxes-1:0]                  stagem_active;
     logic      [NumBoxes-1:0]                  stage0_bypass;
     logic      [LogPorts:0][NumPorts-1:0]      purged;
     logic      [GroupPorts-1:0][GenWidth-1:0]  gen;
     uk_cfg_t                                   cfg;
   } uk_group_state_t;
+
+  typedef struct packed {uk_label_t [NumLabels-1:0] labels;} uk_port_state_t;
 
   typedef struct packed {
     logic [NumBoxes-1:0]               stagem_enable;
@@ -162,15 +169,14 @@ module uk_min
     logic [LogPorts:0][NumPorts-1:0]   dead;
     logic [NumBoxes-1:0]               stagem_fault;
     logic [NumPorts-1:0][GenWidth-1:0] gen;
-    logic [TimerWidth-1:0]             watchdog_limit;
   } uk_fabric_state_t;
 
-  // Each stage resets to what it carries: the register block's configuration reset values
-  // and the fault manager's output reset values (no labels, enables, bypasses, purged or
-  // dead links, and generation 0).
+  // Each stage resets to what it carries: the register block's configuration reset values,
+  // the fault manager's output reset values (no labels, enables, bypasses, purged or dead
+  // links, and generation 0) and the fabric's flags (every stage-m box out).
   localparam uk_group_state_t GroupStateReset = '{
-      labels: '0,
       stagem_enable: '0,
+      stagem_active: '0,
       stage0_bypass: '0,
       purged: '0,
       gen: '0,
@@ -181,18 +187,20 @@ module uk_min
       stage0_bypass: '0,
       dead: '0,
       stagem_fault: '0,
-      gen: '0,
-      watchdog_limit: CfgReset.watchdog_limit
+      gen: '0
   };
 
   uk_group_state_t [NumGroups-1:0] group_state;
   uk_group_state_t [NumGroups-1:0] group_state_q;
+  uk_port_state_t [NumPorts-1:0] port_state;
+  uk_port_state_t [NumPorts-1:0] port_state_q;
   uk_fabric_state_t                fabric_state;
   uk_fabric_state_t                fabric_state_q;
+  logic [LogPorts:0][LimitCopies-1:0][TimerWidth-1:0] fabric_watchdog_limit_q;
 
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
-    assign group_state[group].labels        = fault_all_labels;
     assign group_state[group].stagem_enable = fault_all_stagem_enable;
+    assign group_state[group].stagem_active = fabric_all_stagem_active;
     assign group_state[group].stage0_bypass = fault_all_stage0_bypass;
     assign group_state[group].purged        = fault_all_purged;
     assign group_state[group].gen           = fault_all_gen[group*GroupPorts+:GroupPorts];
@@ -209,12 +217,24 @@ module uk_min
     );
   end
 
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port_state
+    assign port_state[port].labels = fault_all_labels;
+
+    uk_fault_pipe #(
+        .Width($bits(uk_port_state_t))
+    ) u_label_pipe (
+        .clk_i  (clk_i),
+        .rst_ni (rst_sync_n),
+        .state_i(port_state[port]),
+        .state_o(port_state_q[port])
+    );
+  end
+
   assign fabric_state.stagem_enable  = fault_all_stagem_enable;
   assign fabric_state.stage0_bypass  = fault_all_stage0_bypass;
   assign fabric_state.dead           = fault_fabric_dead;
   assign fabric_state.stagem_fault   = fault_fabric_stagem_fault;
   assign fabric_state.gen            = fault_all_gen;
-  assign fabric_state.watchdog_limit = csr_all_cfg.watchdog_limit;
 
   uk_fault_pipe #(
       .Width     ($bits(uk_fabric_state_t)),
@@ -225,6 +245,22 @@ module uk_min
       .state_i(fabric_state),
       .state_o(fabric_state_q)
   );
+
+  // The limit reaches the watchdog compares of every box output, so one register would
+  // drive about 500 loads. Each copy serves half a stage at 64 ports.
+  for (genvar stage = 0; stage <= LogPorts; stage++) begin : g_limit_stage
+    for (genvar copy = 0; copy < LimitCopies; copy++) begin : g_limit_copy
+      uk_fault_pipe #(
+          .Width     (TimerWidth),
+          .ResetValue(CfgReset.watchdog_limit)
+      ) u_limit_pipe (
+          .clk_i  (clk_i),
+          .rst_ni (rst_sync_n),
+          .state_i(csr_all_cfg.watchdog_limit),
+          .state_o(fabric_watchdog_limit_q[stage][copy])
+      );
+    end
+  end
 
   // NETWORK INTERFACES
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
@@ -261,11 +297,11 @@ module uk_min
         .tx_part_token_request_o(tx_part_token_request[port]),
         .tx_part_token_release_o(tx_part_token_release[port]),
         .part_tx_token_grant_i(part_tx_token_grant[port]),
-        .fault_tx_labels_i    (group_state_q[Group].labels),
+        .fault_tx_labels_i    (port_state_q[port].labels),
         .fault_tx_stagem_enable_i(group_state_q[Group].stagem_enable),
         .fault_tx_stage0_bypass_i(group_state_q[Group].stage0_bypass),
         .fault_tx_purged_i    (group_state_q[Group].purged),
-        .fabric_tx_stagem_active_i(fabric_all_stagem_active),
+        .fabric_tx_stagem_active_i(group_state_q[Group].stagem_active),
         .fault_tx_gen_i       (group_state_q[Group].gen[Member]),
         .tx_fault_event_o     (tx_fault_event[port]),
         .tx_fault_stale_o     (tx_fault_stale[port]),
@@ -321,7 +357,7 @@ module uk_min
       .fabric_all_stagem_active_o(fabric_all_stagem_active),
       .fabric_all_stage0_active_o(fabric_all_stage0_active),
       .fabric_fault_switch_done_o(fabric_fault_switch_done),
-      .csr_fabric_watchdog_limit_i(fabric_state_q.watchdog_limit),
+      .csr_fabric_watchdog_limit_i(fabric_watchdog_limit_q),
       .fabric_fault_event_o      (fabric_fault_event),
       .fabric_fault_inject_event_o(fabric_fault_inject_event),
       .fabric_fault_eject_event_o(fabric_fault_eject_event),

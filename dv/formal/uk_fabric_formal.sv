@@ -171,7 +171,7 @@ module uk_fabric_formal
       .fabric_all_stagem_active_o  (fabric_all_stagem_active),
       .fabric_all_stage0_active_o  (fabric_all_stage0_active),
       .fabric_fault_switch_done_o  (fabric_fault_switch_done),
-      .csr_fabric_watchdog_limit_i (env_watchdog_limit),
+      .csr_fabric_watchdog_limit_i ({((LogPorts + 1) * ((NumBoxes < 16) ? 1 : NumBoxes / 16)){env_watchdog_limit}}),
       .fabric_fault_event_o        (fabric_fault_event),
       .fabric_fault_inject_event_o (fabric_fault_inject_event),
       .fabric_fault_eject_event_o  (fabric_fault_eject_event),
@@ -343,9 +343,9 @@ module uk_fabric_formal
 
       // SENDER
       if (level == StageM) begin : g_sender_m
-        assign sender_count  = fabric_all_stagem_active[Box] ?
+        assign sender_count  = u_fabric.stagem_in_path[Box] ?
             u_fabric.box_out_credit[StageM][label] : port_credits[label];
-        assign sender_resync = fabric_all_stagem_active[Box] ?
+        assign sender_resync = u_fabric.stagem_in_path[Box] ?
             u_fabric.box_out_resync[StageM][label] : fabric_tx_resync[label];
       end else begin : g_sender_box
         assign sender_count  = u_fabric.box_out_credit[level][label];
@@ -374,7 +374,7 @@ module uk_fabric_formal
       end
 
       if (level == StageM) begin : g_resync_m
-        assign sender_resync_q = fabric_all_stagem_active[Box] ? box_resync_q :
+        assign sender_resync_q = u_fabric.stagem_in_path[Box] ? box_resync_q :
             port_resync_q[label];
       end else begin : g_resync_box
         assign sender_resync_q = box_resync_q;
@@ -407,7 +407,7 @@ module uk_fabric_formal
     localparam int unsigned Box = port / 2;
     for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
       always_comb begin
-        if (CheckLinks && !init_q && fabric_all_stagem_active[Box] && !fabric_tx_resync[port] &&
+        if (CheckLinks && !init_q && u_fabric.stagem_in_path[Box] && !fabric_tx_resync[port] &&
             !port_resync_q[port]) begin
           assert ((CountWidth + 1)'(port_count_q[port][vc]) +
                   (CountWidth + 1)'(u_fabric.box_in_count[StageM][port][vc]) +
@@ -585,8 +585,8 @@ module uk_fabric_formal
 
   logic [1:0] watch_exchange;
 
-  assign watch_exchange[0] = fabric_all_stagem_active[env_watch_port>>1] && watch_header_q[0].path;
-  assign watch_exchange[1] = fabric_all_stagem_active[env_watch_port>>1] && watch_header_q[1].path;
+  assign watch_exchange[0] = u_fabric.stagem_in_path[env_watch_port>>1] && watch_header_q[0].path;
+  assign watch_exchange[1] = u_fabric.stagem_in_path[env_watch_port>>1] && watch_header_q[1].path;
 
   always_comb begin
     if (CheckPair && !init_q) begin
@@ -651,7 +651,7 @@ module uk_fabric_formal
     worm_through = 1'b0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (arrive[0][port] && fabric_rx_flit[port].tail && worm_two_q &&
-          fabric_all_stagem_active[env_watch_port>>1] && fabric_all_stage0_active[port>>1]) begin
+          u_fabric.stagem_in_path[env_watch_port>>1] && fabric_all_stage0_active[port>>1]) begin
         worm_through = 1'b1;
       end
     end
@@ -700,7 +700,7 @@ module uk_fabric_formal
       end
     end
 
-    assign stagem_link_seen[box] = stagem_switched_q && fabric_all_stagem_active[box] &&
+    assign stagem_link_seen[box] = stagem_switched_q && u_fabric.stagem_in_path[box] &&
         u_fabric.link_flit[StageM][2*box].valid && g_level[StageM].g_label[2*box].link_live;
     assign stage0_link_seen[box] = stage0_switched_q && fabric_all_stage0_active[box] &&
         u_fabric.link_flit[0][2*box].valid && g_level[0].g_label[2*box].link_live;

@@ -402,11 +402,22 @@ module uk_fabric_chk
         (stage0_in_path[box] == !fault_fabric_stage0_bypass_i[box]);
   end
 
+  // Switch done is registered, so it describes the previous cycle.
+  logic switch_done_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_done_due_q <= 1'b0;
+    end else begin
+      switch_done_due_q <= ((stagem_settled_at_target | (~fault_fabric_stagem_enable_i &
+          ~fault_fabric_stagem_fault_i)) == '1) && (stage0_settled_at_target == '1);
+    end
+  end
+
   a_switch_done_targets :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
-      fabric_fault_switch_done_o |-> ((stagem_settled_at_target | (~fault_fabric_stagem_enable_i &
-      ~fault_fabric_stagem_fault_i)) == '1) && (stage0_settled_at_target == '1))
-  else $error("switch done while a box differs from its target");
+      fabric_fault_switch_done_o |-> switch_done_due_q)
+  else $error("switch done while a box differed from its target");
 
   for (genvar box = 0; box < NumBoxes; box++) begin : g_switch
     logic [1:0][NumVcs-1:0] inject_open_q;
@@ -453,6 +464,31 @@ module uk_fabric_chk
         (fabric_all_stagem_active_o[box] && fault_fabric_stagem_enable_i[box]) |=>
         stagem_in_path[box])
     else $error("stage-m box %0d reported active and enabled, then left the path", box);
+
+    // Ports read the flag through a register stage, beside the enable of the current
+    // cycle. A box whose flag was high in the previous cycle and whose enable is high now
+    // must still be in the path in the next cycle, and a flag is never high for a box
+    // that is out.
+    logic stagem_active_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stagem_active_q <= 1'b0;
+      end else begin
+        stagem_active_q <= fabric_all_stagem_active_o[box];
+      end
+    end
+
+    a_stagem_flag_pair_stays :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        (stagem_active_q && fault_fabric_stagem_enable_i[box]) |=> stagem_in_path[box])
+    else $error("stage-m box %0d left the path with its flag of the last cycle and its enable high",
+                box);
+
+    a_stagem_flag_in_path :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        fabric_all_stagem_active_o[box] |-> stagem_in_path[box])
+    else $error("stage-m box %0d reported active while out of the path", box);
 
     a_stagem_cut_faulty :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)

@@ -31,6 +31,8 @@ FLIT_MASK = (1 << FLIT_BITS) - 1
 RSP_BITS = 6
 EVENT_BITS = 4
 DEPTH = (4, 2)
+TIMER_BITS = 16
+LIMIT_COPIES = (LOG_PORTS + 1) * max(1, NUM_BOXES // 16)
 VC_DATA, VC_ACK = 0, 1
 VALID_BIT, HEAD_BIT = 38, 36
 
@@ -45,6 +47,11 @@ def all_boxes_but(*numbers):
 
 def top_ports(count):
     return tuple(range(NUM_PORTS - count, NUM_PORTS))
+
+
+def limit_vector(limit):
+    """The watchdog limit in every per-stage copy of the fabric's input."""
+    return sum(limit << (TIMER_BITS * copy) for copy in range(LIMIT_COPIES))
 
 
 # FLITS
@@ -258,6 +265,10 @@ class Bench:
         self.flits_driven = 0
         self.rsp_driven = 0
         self.exchange_driven = 0
+        # In the block the ports read the stage-m flags through the group register, so a
+        # port model sees the flags of the previous cycle beside the current enables.
+        self.stagem_active_last = 0
+        self.port_stagem_active = 0
 
     async def start(self, stagem_enable=0, stage0_bypass=0):
         dut = self.dut
@@ -273,7 +284,7 @@ class Bench:
         dut.fault_fabric_dead_i.value = 0
         dut.fault_fabric_stagem_fault_i.value = 0
         dut.fault_fabric_gen_i.value = 0
-        dut.csr_fabric_watchdog_limit_i.value = 0
+        dut.csr_fabric_watchdog_limit_i.value = limit_vector(0)
         dut.part_fabric_region_base_i.value = 0
         dut.part_fabric_region_mask_i.value = NUM_PORTS - 1
         for _ in range(3):
@@ -310,6 +321,8 @@ class Bench:
             hold_all = get_bits(dut.fabric_tx_hold_o)
             resync_all = get_bits(dut.fabric_tx_resync_o)
             rx_all = get_bits(dut.fabric_rx_flit_o)
+            self.port_stagem_active = self.stagem_active_last
+            self.stagem_active_last = get_bits(dut.fabric_all_stagem_active_o)
             for monitor in self.monitors:
                 monitor(self)
             flits = 0
@@ -478,7 +491,9 @@ async def random_traffic(bench, cycles, load=0.3, ack_share=0.3, ports=None):
     sources = range(NUM_PORTS) if ports is None else ports
     dests = range(NUM_PORTS) if ports is None else ports
     for _ in range(cycles):
-        stagem_active = get_bits(dut.fabric_all_stagem_active_o)
+        # Packets queued here are committed in the next cycle, whose port view holds the
+        # flags read in the last one.
+        stagem_active = bench.stagem_active_last
         stagem_enable = get_bits(dut.fault_fabric_stagem_enable_i)
         stage0_bypass = (get_bits(dut.fault_fabric_stage0_bypass_i)
                          | (ALL_BOXES & ~get_bits(dut.fabric_all_stage0_active_o)))
@@ -1359,7 +1374,7 @@ async def port_link_events(dut):
 
     # Ejection link watchdog, stage-0 box 5 in the path and then bypassed
     limit = 16
-    dut.csr_fabric_watchdog_limit_i.value = limit
+    dut.csr_fabric_watchdog_limit_i.value = limit_vector(limit)
     target = 10
     for bypassed in (False, True):
         if bypassed:
@@ -1502,7 +1517,8 @@ async def healthy_leave_keeps_switch_done(dut):
 
     # The lower half's boxes enter the path while the upper two still wait
     dut.fault_fabric_stagem_enable_i.value = lower
-    await random_traffic(bench, 1, load=0.5, ports=lower_ports)
+    # Switch done is registered, so it falls in the second cycle of the new enables.
+    await random_traffic(bench, 2, load=0.5, ports=lower_ports)
     assert not get_bits(dut.fabric_fault_switch_done_o), "switch done before boxes entered"
     start = bench.cycle
     while not get_bits(dut.fabric_fault_switch_done_o):
@@ -1531,8 +1547,9 @@ async def healthy_leave_keeps_switch_done(dut):
 
 class ExchangeSource:
     """Ports that commit an exchange-path worm whenever their stage-m box is enabled and
-    reported active, as a port does, and stop when told. Also checks that switch done never
-    reads high with the enable high and the box out."""
+    its flag of the previous cycle is high, as a port of the block does, and stop when
+    told. Also checks that switch done, which describes the previous cycle, never reads
+    high for a cycle with the enable high and the box out."""
 
     def __init__(self, box, dests):
         self.box = box
@@ -1544,15 +1561,19 @@ class ExchangeSource:
         self.enable_in_switch_cycle = 0
         self.left_and_returned = 0
         self.in_path_last = 1
+        self.out_last = False
+        self.commits_on_stale_flag = 0
 
     def __call__(self, bench):
         dut = bench.dut
         enable = (get_bits(dut.fault_fabric_stagem_enable_i) >> self.box) & 1
-        active = (get_bits(dut.fabric_all_stagem_active_o) >> self.box) & 1
+        flag = (get_bits(dut.fabric_all_stagem_active_o) >> self.box) & 1
+        active = (bench.port_stagem_active >> self.box) & 1
         in_path = (get_bits(dut.stagem_in_path) >> self.box) & 1
         connect = (get_bits(dut.stagem_connect) >> self.box) & 1
-        if get_bits(dut.fabric_fault_switch_done_o) and enable and not (active and in_path):
+        if get_bits(dut.fabric_fault_switch_done_o) and self.out_last:
             self.done_while_out.append(bench.cycle)
+        self.out_last = bool(enable and not (flag and in_path))
         if enable and in_path and not connect:
             self.enable_in_switch_cycle += 1
         if in_path and not self.in_path_last:
@@ -1560,6 +1581,8 @@ class ExchangeSource:
         self.in_path_last = in_path
         if not (self.on and enable and active):
             return
+        if not flag:
+            self.commits_on_stale_flag += 1
         for port in self.ports:
             tx = bench.tx[port]
             if tx.queue[VC_DATA] or tx.worm[VC_DATA] is not None:
@@ -1601,7 +1624,8 @@ async def reenable_during_healthy_leave(dut):
         await bench.run(40)
     source.on = False
     await bench.settle()
-    dut._log.info("re-enable delays 1 to 12: box left and returned %s", returns)
+    dut._log.info("re-enable delays 1 to 12: box left and returned %s, %d commits on a flag "
+                  "that had fallen", returns, source.commits_on_stale_flag)
     assert not source.done_while_out, f"switch done with box 1 out at {source.done_while_out}"
     assert source.enable_in_switch_cycle > 0, "no re-enable hit the switch cycle"
     assert 0 in returns and 1 in returns, "sweep missed staying or returning"
