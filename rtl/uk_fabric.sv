@@ -126,7 +126,10 @@ module uk_fabric
   logic [NumBoxes-1:0] stagem_active;
   logic [NumBoxes-1:0] stagem_connect;
   logic [NumBoxes-1:0][NumVcs-1:0] stagem_hold;
+  // The port's resync register replaces this signal, which only the bound checker reads.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NumBoxes-1:0] stagem_resync;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumBoxes-1:0] stagem_box_resync;
   logic [NumBoxes-1:0][1:0] stagem_abort;
   logic [NumBoxes-1:0] stagem_settled;
@@ -280,14 +283,26 @@ module uk_fabric
   // idle for two cycles, and then starts full.
   logic [StageM:1][NumPorts-1:0] revive_resync;
 
+  logic [StageM:1][NumPorts-1:0] revive_resync_next;
+
   for (genvar level = 1; level <= StageM; level++) begin : g_revive
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
       logic dead_q;
       logic revive_q;
+      logic revive_d;
       logic quiet_now;
       logic quiet_q;
 
       assign quiet_now = (link_rsp[level][label].empty == '1) && !link_flit[level][label].valid;
+
+      always_comb begin
+        revive_d = revive_q;
+        if (dead_q && !fault_fabric_dead_i[level][label]) begin
+          revive_d = 1'b1;
+        end else if (quiet_now && quiet_q) begin
+          revive_d = 1'b0;
+        end
+      end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -295,17 +310,14 @@ module uk_fabric
           revive_q <= 1'b0;
           quiet_q  <= 1'b0;
         end else begin
-          dead_q  <= fault_fabric_dead_i[level][label];
-          quiet_q <= quiet_now;
-          if (dead_q && !fault_fabric_dead_i[level][label]) begin
-            revive_q <= 1'b1;
-          end else if (quiet_now && quiet_q) begin
-            revive_q <= 1'b0;
-          end
+          dead_q   <= fault_fabric_dead_i[level][label];
+          quiet_q  <= quiet_now;
+          revive_q <= revive_d;
         end
       end
 
       assign revive_resync[level][label] = revive_q;
+      assign revive_resync_next[level][label] = revive_d;
     end
   end
 
@@ -342,6 +354,12 @@ module uk_fabric
   end
 
   // STAGE-M MULTIPLEXERS
+  // The port's resync is rebuilt from the next states of the sequencer and the dead-link
+  // return, so it leaves the fabric from a register with the timing of those registers.
+  logic [NumBoxes-1:0] stagem_in_path_next;
+  logic [NumBoxes-1:0] stagem_resync_next;
+  logic [NumPorts-1:0] inject_resync_q;
+
   for (genvar box = 0; box < NumBoxes; box++) begin : g_stagem
     logic [1:0][NumVcs-1:0] upstream_drained;
     logic [1:0]             box_quiet;
@@ -397,8 +415,16 @@ module uk_fabric
 
       // Sender controls
       assign fabric_tx_hold_o[Port] = stagem_hold[box];
-      assign fabric_tx_resync_o[Port] = stagem_resync[box] ||
-          (revive_resync[StageM][Port] && !stagem_in_path[box]);
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          inject_resync_q[Port] <= 1'b0;
+        end else begin
+          inject_resync_q[Port] <= stagem_resync_next[box] ||
+              (revive_resync_next[StageM][Port] && !stagem_in_path_next[box]);
+        end
+      end
+
+      assign fabric_tx_resync_o[Port] = inject_resync_q[Port];
       assign box_in_dead[StageM][Port] = !stagem_in_path[box];
       assign box_out_dead[StageM][Port] = !stagem_in_path[box] || fault_fabric_dead_i[StageM][Port];
       assign box_out_hold[StageM][Port] = '0;
@@ -418,10 +444,12 @@ module uk_fabric
         .downstream_quiet_i    (downstream_quiet),
         .downstream_data_idle_i(downstream_data_idle),
         .in_path_o             (stagem_in_path[box]),
+        .in_path_next_o        (stagem_in_path_next[box]),
         .active_o              (stagem_active[box]),
         .connect_o             (stagem_connect[box]),
         .upstream_hold_o       (stagem_hold[box]),
         .upstream_resync_o     (stagem_resync[box]),
+        .upstream_resync_next_o(stagem_resync_next[box]),
         .box_resync_o          (stagem_box_resync[box]),
         .abort_o               (stagem_abort[box]),
         .settled_o             (stagem_settled[box])
@@ -449,6 +477,12 @@ module uk_fabric
   end
 
   // STAGE-0 DEMULTIPLEXERS
+  // No port register is built from the stage-0 next states.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumBoxes-1:0] stage0_in_path_next;
+  logic [NumBoxes-1:0] stage0_resync_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar box = 0; box < NumBoxes; box++) begin : g_stage0
     logic [1:0][NumVcs-1:0] upstream_drained;
     logic [1:0]             box_quiet;
@@ -513,10 +547,12 @@ module uk_fabric
         .downstream_quiet_i    (downstream_quiet),
         .downstream_data_idle_i(downstream_data_idle),
         .in_path_o             (stage0_in_path[box]),
+        .in_path_next_o        (stage0_in_path_next[box]),
         .active_o              (stage0_active[box]),
         .connect_o             (stage0_connect[box]),
         .upstream_hold_o       (stage0_hold[box]),
         .upstream_resync_o     (stage0_resync[box]),
+        .upstream_resync_next_o(stage0_resync_next[box]),
         .box_resync_o          (stage0_box_resync[box]),
         .abort_o               (stage0_abort[box]),
         .settled_o             (stage0_settled[box])

@@ -16,10 +16,12 @@ module uk_fabric_switch
     input logic [1:0]             downstream_data_idle_i, // receiver data FIFO empty, link idle
 
     output logic              in_path_o,
+    output logic              in_path_next_o,
     output logic              active_o,           // in the path and staying there, registered
     output logic              connect_o,
     output logic [NumVcs-1:0] upstream_hold_o,
     output logic              upstream_resync_o,
+    output logic              upstream_resync_next_o,
     output logic              box_resync_o,
     output logic [       1:0] abort_o,
     output logic              settled_o
@@ -228,9 +230,11 @@ module uk_fabric_switch
 
   // OUTPUTS
   assign in_path_o         = in_path_q;
+  assign in_path_next_o    = in_path_d;
   assign connect_o         = connect_q;
   assign upstream_hold_o   = hold_q;
   assign upstream_resync_o = resync_q;
+  assign upstream_resync_next_o = resync_d;
   assign box_resync_o      = resync_q || !in_path_q;
   assign abort_o           = abort_q;
   assign settled_o         = (state_q == StSteady) && init_done_q;

@@ -50,7 +50,9 @@ module uk_min
 
   // RESET AND PORT OPENING
   logic rst_sync_n;
-  logic ports_open_q;  // ports accept transfers from the second cycle after reset release
+  // Ports accept transfers from the second cycle after reset release. There is one copy per
+  // group of ports and one for the register block, so no copy drives more than 64 loads.
+  logic [NumGroups:0] ports_open_q;
 
   uk_reset_sync u_reset_sync (
       .clk_i      (clk_i),
@@ -60,9 +62,9 @@ module uk_min
 
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      ports_open_q <= 1'b0;
+      ports_open_q <= '0;
     end else begin
-      ports_open_q <= 1'b1;
+      ports_open_q <= '1;
     end
   end
 
@@ -271,7 +273,7 @@ module uk_min
         .clk_i                (clk_i),
         .rst_ni               (rst_sync_n),
         .port_index_i         (AddrWidth'(port)),
-        .accept_enable_i      (ports_open_q),
+        .accept_enable_i      (ports_open_q[Group]),
         .tile_tx_tvalid_i     (tile_tx_tvalid_i[port]),
         .tx_tile_tready_o     (tx_tile_tready_o[port]),
         .tile_tx_tdata_i      (tile_tx_tdata_i[port]),
@@ -454,7 +456,7 @@ module uk_min
   uk_csr u_csr (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_sync_n),
-      .accept_enable_i           (ports_open_q),
+      .accept_enable_i           (ports_open_q[NumGroups]),
       .apb_psel_i                (apb_psel_i),
       .apb_penable_i             (apb_penable_i),
       .apb_pwrite_i              (apb_pwrite_i),

@@ -45,6 +45,8 @@ module uk_fabric_chk
     input logic                     box_in_stale[LogPorts+1][NumPorts],
     input logic [NumBoxes-1:0]      fabric_all_stagem_active_o,
     input logic [NumBoxes-1:0]      stagem_in_path,
+    input logic [NumBoxes-1:0]      stagem_resync,
+    input logic [StageM:1][NumPorts-1:0] revive_resync,
     input logic [NumBoxes-1:0]      stagem_connect,
     input logic [NumBoxes-1:0][1:0] stagem_abort,
     input logic [NumBoxes-1:0]      stage0_in_path,
@@ -489,6 +491,16 @@ module uk_fabric_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
         fabric_all_stagem_active_o[box] |-> stagem_in_path[box])
     else $error("stage-m box %0d reported active while out of the path", box);
+
+    // The port's resync is registered from next states and must equal the sequencer's
+    // resync or the return from a dead level-m link of the same cycle.
+    for (genvar side = 0; side < 2; side++) begin : g_resync
+      a_inject_resync_register :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+          fabric_tx_resync_o[2*box+side] == (stagem_resync[box] ||
+          (revive_resync[StageM][2*box+side] && !stagem_in_path[box])))
+      else $error("port %0d resync differs from its sources", 2 * box + side);
+    end
 
     a_stagem_cut_faulty :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
