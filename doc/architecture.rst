@@ -29,6 +29,84 @@ Units
    ``uk_part_ctl``, 1, "partition map, forced-straight bits, multicast token, reconfiguration"
    ``uk_csr``, 1, APB4 registers and interrupt
 
+Signals between units
+=====================
+
+Every signal between two units of ``uk_min`` is launched from a flip-flop, and no such
+flip-flop drives more than 64 loads in the units it feeds. The block is about 12 mm on a
+side, so a net between units can take most of a cycle on its wire, and a net with hundreds
+of loads needs a buffer tree that takes the rest. Where one value has many users,
+``uk_min`` keeps a copy of its register near each group of them. Each copy is loaded in
+the same cycle from the same source, so every user sees the value of the same cycle.
+
+.. csv-table:: Copies of the registers between units
+   :header: value, source, copies, most loads of one copy
+
+   "stage-m enables and stage-0 bypasses, purged links, generations, configuration", "``uk_fault_mgr``, ``uk_csr``", one per group of four ports, "36 (a stage-m enable bit, 9 in each transmitter)"
+   stage-m activity flags, ``uk_fabric``, one per group of four ports (the same register), "36 (9 in each transmitter)"
+   published labels, ``uk_fault_mgr``, one per port, "42 (a label's stage bit)"
+   "enables, bypasses, dead links, stage-m faults and generations of the fabric", "``uk_fault_mgr``", one, "FABRIC"
+   watchdog limit of the fabric, ``uk_csr``, "one per half stage (16 boxes)", "48 (3 in each box)"
+   port opening after reset, ``uk_min``, "one per group of four ports, one for ``uk_csr``", "16"
+
+The loads are cell input pins on the unit netlists of ``make synth`` before placement
+(``uk_ni_tx``, ``uk_ni_rx``, ``uk_box`` at stage 3, ``uk_fabric`` without its boxes), summed
+over the instances that one copy feeds. A copy adds no cycle, so the timing rules of the
+interface note are unchanged by this rule.
+
+A few signals leave their unit through logic. They are listed here with the reason, and
+none of them has more than LOGICLOADS loads.
+
+.. list-table:: Signals between units launched through logic
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - signal
+     - from, to
+     - reason
+   * - ``fabric_tx_rsp``, ``fabric_rx_flit``, ``rx_fabric_rsp``
+     - ``uk_fabric``, ``uk_ni_tx``, ``uk_ni_rx``
+     - The links pass the bypass multiplexers of stage m and stage 0, and a receiver's
+       credit and empty bits come from its FIFO counters. A register there costs a cycle
+       of the zero-load latency, which has no margin, or a cycle of the credit loop, which
+       would leave a VC below line rate (Links below).
+   * - ``rx_tx_ack_rcv_valid``, ``rx_tx_ack_rcv``, ``rx_tx_ack_req_valid``,
+       ``rx_tx_ack_req``, ``tx_rx_ack_req_ready``
+     - ``uk_ni_rx`` and ``uk_ni_tx`` of one port
+     - The two interfaces of a port sit at its tile. The request queue's valid and ready
+       meet in one cycle, and an arriving acknowledgment frees its slots in the cycle it
+       is checked.
+   * - ``tx_part_idle``, ``rx_part_idle``, ``rx_part_mcast_present``
+     - ``uk_ni_tx``, ``uk_ni_rx``, to ``uk_part_ctl``
+     - The drain wait and the command edges of the interface note are counted from these
+       bits (one or two loads each). Registering them moves the edges.
+   * - ``fabric_fault_stale``, ``rx_fault_stale``
+     - ``uk_fabric``, ``uk_ni_rx``, to ``uk_fault_mgr``
+     - Each compares with the current generation, so the bit is high in the cycle the
+       generation changes. The reports of source, fabric and receiver overlap only with
+       that timing, and a register would open a one-cycle gap in which a bump could pass
+       a held head.
+   * - ``part_fault_region_valid``, ``fault_part_abort_next``, ``part_csr_busy``
+     - ``uk_part_ctl``, ``uk_fault_mgr``, ``uk_csr``
+     - The label abort is decided on the edge on which the masks would switch, so the
+       controller needs the fault manager's condition a cycle ahead. ``PART_STATUS`` shows
+       busy from the go until the result is visible (register note, Partition commands),
+       and a register on busy would leave a cycle between the two.
+   * - ``inject_event``, ``eject_event``
+     - ``uk_ni_tx``, ``uk_ni_rx`` and ``uk_fabric``, to ``uk_fault_mgr`` and ``uk_csr``
+     - One OR gate in ``uk_min`` joins the two registered reports of each end of a port's
+       link, which count as one link.
+
+Two flip-flops drive more than 64 loads in other units:
+
+* ``fault_all_labels`` in ``uk_fault_mgr`` drives the 64 label copies and the read of
+  ``uk_csr``, 65 loads. A second copy would have to be made inside the fault manager,
+  which was not changed for this.
+* The synchronized reset reaches every flip-flop of the block. The layout flow buffers
+  the reset tree to a fanout of 8.
+
+CSRLOADS
+
 Links
 =====
 

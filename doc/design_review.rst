@@ -379,6 +379,32 @@ Code review of the main path
      - Run histories and repeats cut. Figures live in the README, and each rule that
        verification needs appears once.
      - none (documents)
+   * - CR-17
+     - The stage-m activity flags left the fabric through logic on the switch state and
+       one gate drove all 64 transmitters and ``uk_csr`` (577 pins, -10.65 ns at the slow
+       corner in the stitched timing). Registering the flags alone lets a port pair a
+       flag of cycle t-1 with an enable of cycle t. An enable that rises again in the
+       switch cycle of a healthy leave then meets a flag that still reads high, and the
+       port commits an exchange head to a box that is leaving.
+     - high
+     - The flags and switch done leave the fabric from registers, and the stage-m flags
+       reach the ports through the group registers of the fault state. A leaving box
+       drops its flag from the cycle in which both VCs are held, at least one cycle
+       before its switch cycle, while a returning enable can still revert the leave.
+     - ``fabric_smoke.reenable_during_healthy_leave`` with port models that read the flag
+       one cycle late, assertions ``a_stagem_flag_pair_stays``, ``a_stagem_flag_in_path``
+       and ``a_switch_done_targets``, ``test_recovery``, ``test_faults``,
+       ``test_partitions``, ``test_partition_events``, ``test_review_fixes``, ``test_perf``
+   * - CR-19
+     - One bit of the fabric's fault-state register (the watchdog limit) drove 512 pins in
+       all 224 boxes from one flip-flop (-0.91 ns).
+     - medium
+     - The limit has a register per half stage (16 boxes, at most 48 loads), and every
+       register between units keeps to at most 64 loads, with copies per group of four
+       ports and per port for the labels (Architecture, Signals between units).
+     - ``fabric_smoke.port_link_events`` and ``dead_link_purge_and_return`` (watchdogs
+       with the copied limit), assertion ``a_inject_resync_register``, ``make synth``
+       (stitched timing, not yet run on this RTL)
 
 Partition commands under traffic
 ================================

@@ -24,11 +24,29 @@ Bypass
 Stage m-1 input j takes either stage-m box output j or injection link j, and stage-1
 output j feeds either stage-0 box input j or ejection link j. Credits and status follow
 the selected source. ``fabric_all_stagem_active_o`` and ``fabric_all_stage0_active_o``
-give the selection per box (1 = in the path). A stage-m box that leaves reads 0 from its
-switch cycle on, one cycle before it is out, because the leave cannot be undone from then.
-After reset both take the fault manager's enables and bypasses in the first cycle, with no
-sequence. A box out of the path has its links declared dead and its outputs held in
-resync, so no state of it can leak into the path later.
+give the selection per box (1 = in the path). Both come straight from a register of the
+switch sequencer. A stage-m box that leaves reads 0 from the cycle in which both VCs are
+held (step 2 below), at least one cycle before its switch cycle, and a stage-0 box reads 0
+from its cut. After reset both take the fault manager's enables and bypasses in the first
+cycle, with no sequence. A box out of the path has its links declared dead and its outputs
+held in resync, so no state of it can leak into the path later.
+
+The ports read the stage-m flags through the register of their group in ``uk_min``, the
+same stage that brings them the published enables. In cycle t a port therefore pairs the
+enable that the fabric sees in cycle t with the flag of cycle t-1, and commits a head to
+the exchange path only when both are high. The sequence below keeps that pair safe:
+
+* A box that enters is used one cycle after its flag rises. Until then its heads wait at
+  the ingress as for any box that is enabled but not in the path.
+* A leave can revert until its switch cycle, and the flag is already low in the cycle
+  before it. A port that saw the flag high in cycle t-1 and the enable high in cycle t
+  therefore meets a box that is still in the path in cycle t+1, because the high enable
+  reverts the leave, and its exchange flag from cycle t+1 holds the box as described
+  below.
+* A faulty box is cut only with its enable low, which every port sees in the same cycle
+  as the fabric.
+
+``uk_csr`` reads the fabric's registers directly and the stage-0 flags go nowhere else.
 
 Switching
 =========
@@ -83,13 +101,15 @@ it is still entering is cut once it is in.
 enable or fault is set, has an idle sequencer and is in its target state. A healthy stage-m
 box with its enable low is left out, because no port commits a new head to it and it
 finishes its leave alone, so a leave stuck behind a stopped receiver in one partition does
-not hold up the others. The bit is low in the cycle a target changes and compares with the
-enables and bypasses at the fabric's inputs. An enable that rises again during a leave
-makes the box count again at once. Before the switch cycle nothing is switched, and from it
-on the leave completes and the box enters again through the usual sequence.
+not hold up the others. The bit is registered, so in cycle t it describes the boxes and the
+enables and bypasses at the fabric's inputs in cycle t-1. An enable that rises again
+during a leave makes the box count again from the next cycle. Before the switch cycle
+nothing is switched, and from it on the leave completes and the box enters again through
+the usual sequence.
 
 The fault state and watchdog limit reach the fabric through one register stage in
-``uk_min``. In the first cycle after a change, switch done still describes the old
+``uk_min``. The watchdog limit has a register per half stage (16 boxes), because it reaches
+every box output. For two cycles after a change, switch done still describes the old
 targets, which the fault manager's minimum wait of five cycles covers.
 
 Dead links
@@ -112,8 +132,6 @@ Limits
   to enter until the port's watchdog sends an aborted tail, so the wait is unbounded with
   the watchdog off. The same holds for a stage-1 output whose credit is lost while a
   stage-0 box waits to return.
-* ``fabric_fault_switch_done_o`` is combinational from the targets and must not feed a
-  target in the same cycle.
 * A healthy box waits only for exchange heads committed up to the cycle before the fabric
   saw its enable fall. A later one, or one that is not flagged, is dropped as a misroute
   at stage m-1 once the box is out. So is a committed exchange head sent after a faulty
@@ -224,9 +242,11 @@ so the box stays a separate Verilator block. It asserts the following.
   aborted tails come only from a cut.
 * A stage-m box is cut only when faulty, and a healthy one leaves only with no worm open
   on its links and with both exchange flags and its enable low as required above.
-* Switch done is high only while every counted box is connected in its target state with
-  no sender held, and a box that reads active with its enable high is in the path in the
-  next cycle.
+* Switch done is high only when every counted box was connected in its target state with
+  no sender held in the previous cycle.
+* A stage-m flag is high only for a box in the path. A box whose flag was high in the
+  previous cycle and whose enable is high now is in the path in the next cycle, and so is
+  one whose flag and enable are both high now.
 * Port link events follow a flit two cycles before and carry only their own bits, the
   acknowledgment VC is held only with the data VC, and a previous-generation head is seen
   on ``fabric_fault_stale_o`` within the lag above.
@@ -240,7 +260,8 @@ Smoke test
 ``fabric_smoke`` (``python dv/unit/run_units.py fabric_smoke``, part of ``make test``)
 builds the fabric at 64 ports with real boxes and both checkers. Every port has a sender
 model that obeys credits, hold and resync and drives ``tx_fabric_exchange_i``, and a
-receiver model that fails on an overflow or an excess credit. A packet must reach exactly
+receiver model that fails on an overflow or an excess credit. The sender models choose the
+exchange path from the stage-m flags of the previous cycle, as the ports of the block do. A packet must reach exactly
 the ports its tag names, whole and once, and path links come from the reference model.
 Each acknowledgment is made unique through header fields that no box reads.
 
@@ -262,10 +283,10 @@ Each acknowledgment is made unique through header fields that no box reads.
    ``overflow_event_on_full_fifo``, a flit forced into a full FIFO is reported once as a link event and in the box status
    ``dead_link_purge_and_return``, "stage-2 link 0 dead under traffic, then returned with its sender full"
    ``dead_level_m_link_behind_bypass``, "level-m link 0 dead behind a bypassed box with four flits queued, port 0 in resync until the input is quiet"
-   ``port_link_events``, "injection parity, misroute and overflow and the ejection watchdog, with the boxes in the path and bypassed, each reported once"
+   ``port_link_events``, "injection parity, misroute and overflow and the ejection watchdog, with the boxes in the path and bypassed, each reported once, the watchdog period from the limit copy of the sender's stage and group"
    ``exchange_head_around_healthy_leave``, "exchange heads committed one to three cycles before the enable fall and held zero to seven cycles, delivered with no misroute"
    ``healthy_leave_keeps_switch_done``, "leaves stuck behind a stopped port 45 keep switch done high while the other half enters"
-   ``reenable_during_healthy_leave``, "enable rises again 1 to 12 cycles after falling, every worm delivered once in order"
+   ``reenable_during_healthy_leave``, "enable rises again 1 to 12 cycles after falling, ports reading the flag one cycle late, every worm delivered once in order"
 
 The bench has no reset under traffic and forces only ``tap_flit``. An assertion failure
 stops the simulator, so the later tests of that run are reported as failed without

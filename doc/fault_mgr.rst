@@ -163,14 +163,15 @@ Register stage
 
 The fault state and the configuration (``csr_all_cfg``, with the watchdog limit) fan out to
 64 transmitters, 64 receivers and 224 boxes, so ``uk_min`` registers them once more near
-each group of users: one ``uk_fault_pipe`` per group of eight ports and one for the
-fabric. Every user sees a change exactly one cycle after this unit's outputs, so step one
+each group of users: one ``uk_fault_pipe`` per group of four ports, one copy of the labels
+per port, and one for the fabric with a copy of the watchdog limit per half stage
+(Architecture, Signals between units). Every user sees a change exactly one cycle after this unit's outputs, so step one
 still reaches the fabric before step two reaches the ports. ``uk_csr`` reads this unit
 directly. Each stage resets to the reset values of what it carries, named as constants in
 ``uk_min``, so users see the reset configuration from the first cycle after reset.
 
-* ``fabric_fault_switch_done_i`` falls one cycle after a change leaves this unit, and the
-  minimum wait of five cycles covers that.
+* ``fabric_fault_switch_done_i`` is registered in the fabric and falls two cycles after a
+  change leaves this unit, and the minimum wait of five cycles covers that.
 * A port can still send a head of the old generation in the cycle after a bump leaves
   this unit. The stale bits report it, and the next bump is checked at least ten cycles
   later.

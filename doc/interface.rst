@@ -157,7 +157,10 @@ partition or when the pair is unreachable under the current fault labels. A refu
 packet is still consumed at the ingress and reported once on the status port. A pair whose
 only clean path in either direction needs a stage-m box that is enabled but not yet
 switched into the path is not refused. Its packet waits at the ingress until the box is in
-the path, and later packets of the same ingress wait behind it.
+the path, and later packets of the same ingress wait behind it. A source learns that the
+box is in the path from the fabric's flag, one cycle after the fabric has set it, and a
+box that leaves drops its flag at least one cycle before it can no longer return, so a
+head on the exchange path always finds its box (fabric note, Bypass).
 
 .. list-table:: Ingress status codes
    :header-rows: 1
@@ -517,7 +520,10 @@ manager when a label, enable or bypass change affects that partition. The receiv
 data of another generation. On a bump the source resends everything outstanding at
 once, on the newly selected paths. Labels, bypasses and generations change in the same
 cycle. Dead-link marks and newly needed stage-m enables go out first, and the labels
-follow once the fabric reports every box switched (see ``doc/fault_mgr.rst``). A data head
+follow once the fabric reports every box switched (see ``doc/fault_mgr.rst``). That report
+is registered after the boxes' flags, so the flags of every box that the first step
+enables reach the sources no later than the labels that send traffic through them, and a
+partition command's hold ends only after the sources see them. A data head
 always carries the generation current when it leaves the source, on a path chosen under
 that generation. A packet still queued at a bump gets a new path and is sent once.
 

@@ -32,7 +32,8 @@ RSP_BITS = 6
 EVENT_BITS = 4
 DEPTH = (4, 2)
 TIMER_BITS = 16
-LIMIT_COPIES = (LOG_PORTS + 1) * max(1, NUM_BOXES // 16)
+LIMIT_BOXES = min(NUM_BOXES, 16)
+LIMIT_COPIES = (LOG_PORTS + 1) * (NUM_BOXES // LIMIT_BOXES)
 VC_DATA, VC_ACK = 0, 1
 VALID_BIT, HEAD_BIT = 38, 36
 
@@ -49,9 +50,14 @@ def top_ports(count):
     return tuple(range(NUM_PORTS - count, NUM_PORTS))
 
 
-def limit_vector(limit):
-    """The watchdog limit in every per-stage copy of the fabric's input."""
-    return sum(limit << (TIMER_BITS * copy) for copy in range(LIMIT_COPIES))
+def limit_vector(limit, step=0):
+    """The fabric's watchdog limit input, one copy per stage and group of LIMIT_BOXES
+    boxes, copy k set to limit + k * step."""
+    return sum((limit + copy * step) << (TIMER_BITS * copy) for copy in range(LIMIT_COPIES))
+
+
+def limit_copy(stage, box):
+    return stage * (NUM_BOXES // LIMIT_BOXES) + box // LIMIT_BOXES
 
 
 # FLITS
@@ -1315,7 +1321,8 @@ async def port_link_events(dut):
     after the flit, on fabric_fault_inject_event_o and never on the level-m link. The
     ejection link's watchdog comes from the stage-0 box, or from stage 1 behind a bypassed
     stage-0 box, every watchdog limit while the port holds its credits, on
-    fabric_fault_eject_event_o."""
+    fabric_fault_eject_event_o. Each copy of the limit gets its own value, so the period
+    also shows that each box reads the copy of its stage and group."""
     bench = Bench(dut, 14)
     await bench.start(stagem_enable=all_boxes_but(2), stage0_bypass=0)
     monitor = EventMonitor()
@@ -1373,8 +1380,8 @@ async def port_link_events(dut):
             "worm behind the dropped flit not delivered")
 
     # Ejection link watchdog, stage-0 box 5 in the path and then bypassed
-    limit = 16
-    dut.csr_fabric_watchdog_limit_i.value = limit_vector(limit)
+    base = 16
+    dut.csr_fabric_watchdog_limit_i.value = limit_vector(base, step=1)
     target = 10
     for bypassed in (False, True):
         if bypassed:
@@ -1390,6 +1397,8 @@ async def port_link_events(dut):
         await bench.settle()
         assert words in bench.rx[target].packets, "worm to the stopped port not delivered"
         sender = "level1" if bypassed else "level0"
+        stage = 1 if bypassed else 0
+        limit = base + limit_copy(stage, box_of(stage, target))
         eject = [c for c, k, p, n in events if (k, p, n) == ("eject", target, "watchdog")]
         own = [c for c, k, p, n in events if (k, p, n) == (sender, target, "watchdog")]
         others = [e for e in events if (e[1], e[2]) not in (("eject", target), (sender, target))]

@@ -37,7 +37,10 @@ it is not yet signed off for tape-out.
   steer traffic onto them, and generation bumps that wait until no head of the previous
   generation is held. A fault that finds the eight label slots full is purged, and the
   sources route around it like a label. The published fault state reaches the ports and
-  the fabric through one register stage per group of eight ports and one for the fabric.
+  the fabric through one register stage, copied per group of four ports, per port for the
+  labels and per half stage for the fabric's watchdog limit. Signals between units leave
+  their unit from a register with at most 64 loads, with the exceptions listed in
+  `doc/architecture.rst`.
 - Partitions set by free-bit masks, with a firewall in every forced box, a per-partition
   multicast token, and partition commands under traffic (hold, drain, switch, hold until
   the fault manager has published the new partitions, release), with a timeout, an abort
@@ -211,15 +214,12 @@ Missed targets:
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - `make synth` times the block stitched from the unit netlists at 64 ports, so paths
-  between units are measured (on the previous landing's RTL, not re-run after the
-  label-abort change). Before buffering, setup misses at the slow corner by
-  10.65 ns into the transmitters, 6.82 ns into `uk_csr` (to `apb_prdata_o`) and 0.91 ns
-  into the fabric (a fault-state register bit with 512 loads). The worst path is the
-  fabric's stage-m activity flags (`fabric_all_stagem_active_o`), which leave the fabric
-  unregistered and reach all 64 transmitters and `uk_csr` (577 pins from one gate). A
-  buffer tree was estimated to bring it to about 7.9 ns of the 12.3 ns available, which
-  is not measured, because the block is not laid out. Registering the flags would add a
-  cycle to the transmitters' switching logic and was not done.
+  between units are measured (on an earlier revision's RTL). Before buffering, setup
+  missed at the slow corner by 10.65 ns into the transmitters, 6.82 ns into `uk_csr` (to
+  `apb_prdata_o`) and 0.91 ns into the fabric. The two fabric paths (the stage-m activity
+  flags, 577 pins from one gate, and a watchdog-limit register bit with 512 loads) are now
+  launched from registers copied per group of users, and the stitched timing has not
+  been run again since.
 
 Weaknesses found by the designers, the verifiers and review:
 - The simulation build sees each hierarchical block as one function of all its inputs,
