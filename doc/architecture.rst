@@ -99,9 +99,9 @@ none of them has more than LOGICLOADS loads.
 
 Two flip-flops drive more than 64 loads in other units:
 
-* ``fault_all_labels`` in ``uk_fault_mgr`` drives the 64 label copies and the read of
-  ``uk_csr``, 65 loads. A second copy would have to be made inside the fault manager,
-  which was not changed for this.
+* ``fault_all_labels`` in ``uk_fault_mgr`` drives the 64 label copies and up to two
+  loads in ``uk_csr``, 66 in all. A second copy would have to be made inside the fault
+  manager, which was not changed for this.
 * The synchronized reset reaches every flip-flop of the block. The layout flow buffers
   the reset tree to a fanout of 8.
 

@@ -53,7 +53,8 @@ Waiting for a stage-m box
 
 A pair whose only clean path exchanges in a stage-m box that is enabled
 (``fault_tx_stagem_enable_i``) but not yet in the path (``fabric_tx_stagem_active_i``)
-waits. The box is the own one for the data direction and the destination's for the
+waits. Both inputs come through the register of the port's group, so the flag is that of
+the cycle before the enable, which the fabric's sequence allows for (fabric note, Bypass). The box is the own one for the data direction and the destination's for the
 acknowledgment direction. A waiting unicast stays at the queue head and is launched one
 cycle after its pair becomes available, or refused with code 2 if a label cuts it
 meanwhile. Resends and copies whose pair waits stay marked. A multicast tree waits while

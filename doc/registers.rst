@@ -110,7 +110,8 @@ named beside it.
    * - 0x058
      - ``STAGEM_ACTIVE``
      - RO
-     - stage-m boxes that the fabric has in the path now. Reset 0.
+     - stage-m boxes that the fabric has in the path now, without those whose leave is
+       in its last steps (fabric note, Bypass). Reset 0.
    * - 0x05C
      - ``STAGE0_ACTIVE``
      - RO

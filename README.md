@@ -279,6 +279,14 @@ Weaknesses found by the designers, the verifiers and review:
 - The fabric bench's directed switching cases use one or two boxes of each role, it has
   no reset under traffic and it never forces `tap_rsp`.
 - The zero-load latencies sit exactly on their targets (18 and 20 cycles), with no margin.
+- Some signals between units still leave through logic (the link multiplexers and credit
+  bits, the handshakes between the two interfaces of a port, the idle and stale bits, the
+  partition abort condition and busy, and the OR of a port link's two event reports), and
+  the published labels' register drives 66 loads (`doc/architecture.rst`, Signals between
+  units). The loads were counted on unit netlists before placement.
+- A port sees a stage-m box's flag one cycle after the fabric, so a head waiting for a box
+  that enters is sent one cycle later than before, and a leaving box reads inactive from
+  the cycle in which both VCs are held.
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
 - The fault manager's 448 link counters are about 113,000 cells.
 - Some lines that every test runs are counted as never reached by Verilator's coverage
