@@ -45,17 +45,18 @@ the same cycle from the same source, so every user sees the value of the same cy
    "stage-m enables and stage-0 bypasses, purged links, generations, configuration", "``uk_fault_mgr``, ``uk_csr``", one per group of four ports, "36 (a stage-m enable bit, 9 in each transmitter)"
    stage-m activity flags, ``uk_fabric``, one per group of four ports (the same register), "36 (9 in each transmitter)"
    published labels, ``uk_fault_mgr``, one per port, "42 (a label's stage bit)"
-   "enables, bypasses, dead links, stage-m faults and generations of the fabric", "``uk_fault_mgr``", one, "FABRIC"
+   "enables, bypasses, dead links, stage-m faults and generations of the fabric", "``uk_fault_mgr``", one, "about 16 (a generation bit, 9 pins in the fabric of which 7 are box inputs with 2 loads inside)"
    watchdog limit of the fabric, ``uk_csr``, "one per half stage (16 boxes)", "48 (3 in each box)"
    port opening after reset, ``uk_min``, "one per group of four ports, one for ``uk_csr``", "16"
 
 The loads are cell input pins on the unit netlists of ``make synth`` before placement
-(``uk_ni_tx``, ``uk_ni_rx``, ``uk_box`` at stage 3, ``uk_fabric`` without its boxes), summed
-over the instances that one copy feeds. A copy adds no cycle, so the timing rules of the
+(``uk_ni_tx``, ``uk_ni_rx``, ``uk_csr``, ``uk_part_ctl``, ``uk_box`` at stage 3 and
+``uk_fabric`` without its boxes), summed over the instances that one copy feeds. The fault
+manager's inputs were not counted. A copy adds no cycle, so the timing rules of the
 interface note are unchanged by this rule.
 
-A few signals leave their unit through logic. They are listed here with the reason, and
-none of them has more than LOGICLOADS loads.
+A few signals leave their unit through logic. They are listed here with the reason. Where
+counted, none of them has more than nine loads.
 
 .. list-table:: Signals between units launched through logic
    :header-rows: 1
@@ -105,7 +106,8 @@ Two flip-flops drive more than 64 loads in other units:
 * The synchronized reset reaches every flip-flop of the block. The layout flow buffers
   the reset tree to a fanout of 8.
 
-CSRLOADS
+The inputs of ``uk_csr`` are all launched from registers, except ``part_csr_busy`` and the
+two event vectors above, and none has more than five loads in it.
 
 Links
 =====
