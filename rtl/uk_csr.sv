@@ -111,11 +111,20 @@ module uk_csr
   assign label_index = access_index_q[LabelIndexWidth-1:0];
 
   // ACCESS PHASE
-  logic access;
+  // Every access has one wait state. The first access cycle decides the transfer: a read
+  // samples and clears there, and the refusal of a write is taken there. PRDATA, PSLVERR
+  // and PREADY come from flops in the second cycle, in whose closing edge a write acts.
+  logic access;  // first access cycle, ports open
+  logic access_complete;  // second access cycle, PREADY high
   logic access_error;
   logic write_ok;
   logic read_ok;
   logic command_busy;
+  logic ready_q;
+  logic error_q;
+  logic busy_sample_q;  // command busy in the first access cycle
+  logic [DataWidth-1:0] read_data;
+  logic [DataWidth-1:0] read_data_q;
   logic [DataWidth-1:0] strobe_mask;
   logic [DataWidth-1:0] write_bits;  // written bits, strobes applied
   logic cfg_commit_request;
@@ -123,8 +132,8 @@ module uk_csr
   logic watchdog_off_refused;  // CFG_COMMIT would turn the watchdog off with faults in use
   logic fault_on_refused;  // FAULT_COMMIT would use faults with the watchdog off
 
-  assign apb_pready_o = accept_enable_i;
-  assign access = apb_psel_i && apb_penable_i && accept_enable_i;
+  assign access = apb_psel_i && apb_penable_i && accept_enable_i && !ready_q;
+  assign access_complete = apb_psel_i && apb_penable_i && ready_q;
   // Busy covers the cycle in which the result pulse is on its way to PART_STATUS.
   assign command_busy = part_csr_busy_i || csr_part_command_valid_o || part_csr_done_i ||
       part_csr_error_i;
@@ -162,9 +171,31 @@ module uk_csr
     end
   end
 
-  assign apb_pslverr_o = access_error && apb_psel_i && apb_penable_i;
-  assign write_ok      = access && access_write_q && !access_error;
+  assign apb_pready_o  = ready_q;
+  assign apb_prdata_o  = read_data_q;
+  assign apb_pslverr_o = error_q;
+  assign write_ok      = access_complete && access_write_q && !error_q;
   assign read_ok       = access && !access_write_q && !access_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q       <= 1'b0;
+      error_q       <= 1'b0;
+      busy_sample_q <= 1'b0;
+    end else begin
+      ready_q       <= access;
+      error_q       <= access && access_error;
+      busy_sample_q <= access && command_busy;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+    end else if (access) begin
+      read_data_q <= read_data;
+    end
+  end
 
   function automatic logic is_read_only(input uk_csr_reg_e register);
     case (register)
@@ -245,7 +276,9 @@ module uk_csr
   logic part_go;
   logic part_abort;
 
-  assign part_go = write_ok && (access_reg_q == REG_PART_CMD) && write_bits[31] && !command_busy;
+  // Busy is taken from the first access cycle, so a write seen as an abort starts no
+  // command even when the command ends before the write completes.
+  assign part_go = write_ok && (access_reg_q == REG_PART_CMD) && write_bits[31] && !busy_sample_q;
   assign part_abort = write_ok && part_abort_request && command_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -472,8 +505,12 @@ module uk_csr
   // A hardware event in the cycle of a write-one-to-clear keeps its bit set.
   logic [NumIrqs-1:0] irq_status_q;
   logic [NumIrqs-1:0] irq_enable_q;
+  logic [NumIrqs-1:0] irq_status_next;
+  logic [NumIrqs-1:0] irq_enable_next;
   logic [NumIrqs-1:0] irq_event;
   logic [NumIrqs-1:0] irq_clear;
+  logic               irq_enable_write;
+  logic               irq_q;
 
   always_comb begin
     irq_event = '0;
@@ -489,23 +526,37 @@ module uk_csr
     irq_clear = (write_ok && (access_reg_q == REG_IRQ_STATUS)) ? write_bits[NumIrqs-1:0] : '0;
   end
 
+  assign irq_enable_write = write_ok && (access_reg_q == REG_IRQ_ENABLE);
+  assign irq_status_next  = (irq_status_q & ~irq_clear) | irq_event;
+  assign irq_enable_next  = irq_enable_write ? NumIrqs'(merge(32'(irq_enable_q))) : irq_enable_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
     end else if (|irq_event || |irq_clear) begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq_status_q <= irq_status_next;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_enable_q <= '0;
-    end else if (write_ok && (access_reg_q == REG_IRQ_ENABLE)) begin
-      irq_enable_q <= NumIrqs'(merge(32'(irq_enable_q)));
+    end else if (irq_enable_write) begin
+      irq_enable_q <= irq_enable_next;
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  // The interrupt flop takes the next status and enables, so irq_o follows them in the
+  // same cycle as before it was registered.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  assign irq_o = irq_q;
 
   // Overflow stays set until IRQ_STATUS bit 2 is cleared.
   logic overflow_sticky_q;
@@ -522,64 +573,65 @@ module uk_csr
   end
 
   // READ DATA
+  // Sampled into read_data_q in the first access cycle.
   always_comb begin
-    apb_prdata_o = '0;
+    read_data = '0;
     if (!access_write_q) begin
       case (access_reg_q)
-        REG_ID:                     apb_prdata_o = IdValue;
+        REG_ID:                     read_data = IdValue;
         REG_PARAM: begin
-          apb_prdata_o[7:0]   = 8'(NumPorts);
-          apb_prdata_o[11:8]  = 4'(NumLabels);
-          apb_prdata_o[15:12] = 4'(LogPorts);
+          read_data[7:0]   = 8'(NumPorts);
+          read_data[11:8]  = 4'(NumLabels);
+          read_data[15:12] = 4'(LogPorts);
         end
         REG_VERSION: begin
-          apb_prdata_o[15:8] = VersionMajor;
-          apb_prdata_o[7:0]  = VersionMinor;
+          read_data[15:8] = VersionMajor;
+          read_data[7:0]  = VersionMinor;
         end
-        REG_WATCHDOG_LIMIT:         apb_prdata_o = 32'(cfg_shadow_q.watchdog_limit);
-        REG_RETRANS_TIMEOUT:        apb_prdata_o = 32'(cfg_shadow_q.retrans_timeout);
-        REG_RETRY_LIMIT:            apb_prdata_o = 32'(cfg_shadow_q.retry_limit);
-        REG_FAULT_THRESHOLD:        apb_prdata_o = 32'(cfg_shadow_q.fault_threshold);
-        REG_LEAK_PERIOD:            apb_prdata_o = 32'(cfg_shadow_q.leak_period);
+        REG_WATCHDOG_LIMIT:         read_data = 32'(cfg_shadow_q.watchdog_limit);
+        REG_RETRANS_TIMEOUT:        read_data = 32'(cfg_shadow_q.retrans_timeout);
+        REG_RETRY_LIMIT:            read_data = 32'(cfg_shadow_q.retry_limit);
+        REG_FAULT_THRESHOLD:        read_data = 32'(cfg_shadow_q.fault_threshold);
+        REG_LEAK_PERIOD:            read_data = 32'(cfg_shadow_q.leak_period);
         REG_PART_STATUS: begin
-          apb_prdata_o[0]   = command_busy;
-          apb_prdata_o[1]   = part_done_q;
-          apb_prdata_o[2]   = part_error_q;
-          apb_prdata_o[9:8] = part_error_code_q;
+          read_data[0]   = command_busy;
+          read_data[1]   = part_done_q;
+          read_data[2]   = part_error_q;
+          read_data[9:8] = part_error_code_q;
         end
-        REG_PART_TIMEOUT:           apb_prdata_o = 32'(csr_part_timeout_o);
-        REG_STAGEM_FORCE:           apb_prdata_o = 32'(csr_fault_stagem_force_o);
-        REG_STAGEM_BOX_FAULT:       apb_prdata_o[NumBoxes-1:0] = csr_fault_stagem_box_fault_o;
-        REG_STAGE0_BOX_FAULT:       apb_prdata_o[NumBoxes-1:0] = csr_fault_stage0_box_fault_o;
-        REG_STAGEM_ENABLE:          apb_prdata_o[NumBoxes-1:0] = fault_csr_stagem_enable_i;
-        REG_STAGE0_BYPASS:          apb_prdata_o[NumBoxes-1:0] = fault_csr_stage0_bypass_i;
-        REG_STAGEM_ACTIVE:          apb_prdata_o[NumBoxes-1:0] = fabric_csr_stagem_active_i;
-        REG_STAGE0_ACTIVE:          apb_prdata_o[NumBoxes-1:0] = fabric_csr_stage0_active_i;
-        REG_CRITERION_FAIL:         apb_prdata_o = 32'(fault_csr_criterion_fail_i);
+        REG_PART_TIMEOUT:           read_data = 32'(csr_part_timeout_o);
+        REG_STAGEM_FORCE:           read_data = 32'(csr_fault_stagem_force_o);
+        REG_STAGEM_BOX_FAULT:       read_data[NumBoxes-1:0] = csr_fault_stagem_box_fault_o;
+        REG_STAGE0_BOX_FAULT:       read_data[NumBoxes-1:0] = csr_fault_stage0_box_fault_o;
+        REG_STAGEM_ENABLE:          read_data[NumBoxes-1:0] = fault_csr_stagem_enable_i;
+        REG_STAGE0_BYPASS:          read_data[NumBoxes-1:0] = fault_csr_stage0_bypass_i;
+        REG_STAGEM_ACTIVE:          read_data[NumBoxes-1:0] = fabric_csr_stagem_active_i;
+        REG_STAGE0_ACTIVE:          read_data[NumBoxes-1:0] = fabric_csr_stage0_active_i;
+        REG_CRITERION_FAIL:         read_data = 32'(fault_csr_criterion_fail_i);
         REG_FAULT_STATUS: begin
-          apb_prdata_o[0] = fault_csr_cube0_lost_i;
-          apb_prdata_o[1] = overflow_sticky_q;
+          read_data[0] = fault_csr_cube0_lost_i;
+          read_data[1] = overflow_sticky_q;
         end
-        REG_OVERFLOW_EVENT:         apb_prdata_o = overflow_record;
-        REG_IRQ_STATUS:             apb_prdata_o = 32'(irq_status_q);
-        REG_IRQ_ENABLE:             apb_prdata_o = 32'(irq_enable_q);
-        REG_FIREWALL_EVENT:         apb_prdata_o = firewall_record;
-        REG_SW_LABEL:               apb_prdata_o = label_to_word(csr_fault_labels_o[label_index]);
-        REG_LABEL:                  apb_prdata_o = label_to_word(fault_csr_labels_i[label_index]);
-        REG_LINK_EVENT_PORTS_LOW:   apb_prdata_o = port_event_summary[DataWidth-1:0];
-        REG_LINK_EVENT_PORTS_HIGH:  apb_prdata_o = port_event_summary[2*DataWidth-1:DataWidth];
-        REG_PORT_FAULT_LOW:         apb_prdata_o = port_fault_summary[DataWidth-1:0];
-        REG_PORT_FAULT_HIGH:        apb_prdata_o = port_fault_summary[2*DataWidth-1:DataWidth];
-        REG_WATCHDOG_LIMIT_ACTIVE:  apb_prdata_o = 32'(csr_all_cfg_o.watchdog_limit);
-        REG_RETRANS_TIMEOUT_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.retrans_timeout);
-        REG_RETRY_LIMIT_ACTIVE:     apb_prdata_o = 32'(csr_all_cfg_o.retry_limit);
-        REG_FAULT_THRESHOLD_ACTIVE: apb_prdata_o = 32'(csr_all_cfg_o.fault_threshold);
-        REG_LEAK_PERIOD_ACTIVE:     apb_prdata_o = 32'(csr_all_cfg_o.leak_period);
-        REG_PART_MASK:              apb_prdata_o = 32'(csr_part_free_mask_o[port_index]);
-        REG_PART_MASK_ACTIVE:       apb_prdata_o = 32'(part_csr_free_mask_i[port_index]);
-        REG_STATUS_COUNT:           apb_prdata_o = port_count_word;
-        REG_LINK_EVENT:             apb_prdata_o = port_event_word;
-        default:                    apb_prdata_o = '0;
+        REG_OVERFLOW_EVENT:         read_data = overflow_record;
+        REG_IRQ_STATUS:             read_data = 32'(irq_status_q);
+        REG_IRQ_ENABLE:             read_data = 32'(irq_enable_q);
+        REG_FIREWALL_EVENT:         read_data = firewall_record;
+        REG_SW_LABEL:               read_data = label_to_word(csr_fault_labels_o[label_index]);
+        REG_LABEL:                  read_data = label_to_word(fault_csr_labels_i[label_index]);
+        REG_LINK_EVENT_PORTS_LOW:   read_data = port_event_summary[DataWidth-1:0];
+        REG_LINK_EVENT_PORTS_HIGH:  read_data = port_event_summary[2*DataWidth-1:DataWidth];
+        REG_PORT_FAULT_LOW:         read_data = port_fault_summary[DataWidth-1:0];
+        REG_PORT_FAULT_HIGH:        read_data = port_fault_summary[2*DataWidth-1:DataWidth];
+        REG_WATCHDOG_LIMIT_ACTIVE:  read_data = 32'(csr_all_cfg_o.watchdog_limit);
+        REG_RETRANS_TIMEOUT_ACTIVE: read_data = 32'(csr_all_cfg_o.retrans_timeout);
+        REG_RETRY_LIMIT_ACTIVE:     read_data = 32'(csr_all_cfg_o.retry_limit);
+        REG_FAULT_THRESHOLD_ACTIVE: read_data = 32'(csr_all_cfg_o.fault_threshold);
+        REG_LEAK_PERIOD_ACTIVE:     read_data = 32'(csr_all_cfg_o.leak_period);
+        REG_PART_MASK:              read_data = 32'(csr_part_free_mask_o[port_index]);
+        REG_PART_MASK_ACTIVE:       read_data = 32'(part_csr_free_mask_i[port_index]);
+        REG_STATUS_COUNT:           read_data = port_count_word;
+        REG_LINK_EVENT:             read_data = port_event_word;
+        default:                    read_data = '0;
       endcase
     end
   end

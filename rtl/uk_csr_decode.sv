@@ -20,8 +20,7 @@ module uk_csr_decode
 );
 
   // The address is decoded into flops in every selected cycle. APB holds PADDR over the
-  // setup and access phases, so the access phase reads a decode of its own address and
-  // PRDATA and PSLVERR come from flops only.
+  // setup and access phases, so the access phase reads a decode of its own address.
   uk_csr_reg_e                 decode_reg;
   logic        [AddrWidth-1:0] decode_index;
 

@@ -15,7 +15,11 @@ module uk_csr_chk
     input logic                       apb_pready_o,
     input logic    [   DataWidth-1:0] apb_prdata_o,
     input logic                       apb_pslverr_o,
+    input logic                       access,
+    input logic                       access_complete,
+    input logic                       read_ok,
     input logic                       write_ok,
+    input logic    [   DataWidth-1:0] read_data,
     input logic                       cfg_commit,
     input uk_cfg_t                    csr_all_cfg_o,
     input logic                       csr_fault_commit_o,
@@ -70,8 +74,17 @@ module uk_csr_chk
   // APB HANDSHAKE
   a_no_ready_before_open :
   assert property (!accept_enable_i |-> !apb_pready_o);
-  a_zero_wait :
-  assert property (accept_enable_i && apb_psel_i && apb_penable_i |-> apb_pready_o);
+  a_setup_never_ready :
+  assert property (apb_psel_i && !apb_penable_i |=> !apb_pready_o);
+  a_one_wait_state :
+  assert property (accept_enable_i && apb_psel_i && apb_penable_i && !apb_pready_o |=>
+      apb_pready_o);
+  a_ready_after_wait_state :
+  assert property (apb_pready_o |-> $past(
+      accept_enable_i && apb_psel_i && apb_penable_i && !apb_pready_o
+  ));
+  a_error_only_with_ready :
+  assert property (apb_pslverr_o |-> apb_pready_o);
   a_enable_needs_select :
   assert property (apb_penable_i |-> apb_psel_i);
   a_setup_then_access :
@@ -88,6 +101,11 @@ module uk_csr_chk
   ) && $stable(
       apb_pwrite_i
   ));
+  // Read data is taken in the wait state and held until the next one.
+  a_read_data_sampled :
+  assert property (access |=> apb_prdata_o == $past(read_data));
+  a_read_data_held :
+  assert property (!access |=> $stable(apb_prdata_o));
   a_read_data_known :
   assert property (apb_psel_i && apb_penable_i && apb_pready_o && !apb_pwrite_i |-> !$isunknown(
       apb_prdata_o
@@ -109,6 +127,13 @@ module uk_csr_chk
   a_abort_only_busy :
   assert property (csr_part_abort_o |-> $past(command_busy) && !csr_part_command_valid_o);
 
+  // A clearing read acts only in a wait state that the completion follows, and a write
+  // only in the completing cycle.
+  a_read_clear_completes :
+  assert property (read_ok |-> access ##1 access_complete && apb_pready_o);
+  a_write_on_completion :
+  assert property (write_ok |-> access_complete && apb_pready_o && !apb_pslverr_o);
+
   // A refused access changes no register, commit or command.
   a_error_changes_nothing :
   assert property (apb_psel_i && apb_penable_i && apb_pslverr_o |=> $stable(
@@ -119,13 +144,12 @@ module uk_csr_chk
 
   // WATCHDOG AND FAULT RULE
   a_refuse_watchdog_off :
-  assert property (apb_psel_i && apb_penable_i && cfg_commit_request && watchdog_off_refused |->
-      apb_pslverr_o);
+  assert property (access && cfg_commit_request && watchdog_off_refused |=> apb_pslverr_o);
   a_refuse_fault_on :
-  assert property (apb_psel_i && apb_penable_i && fault_commit_request && fault_on_refused |->
-      apb_pslverr_o);
+  assert property (access && fault_commit_request && fault_on_refused |=> apb_pslverr_o);
+  // The rule is applied in the wait state of the commit.
   a_watchdog_off_only_without_faults :
-  assert property (cfg_commit && cfg_shadow_q.watchdog_limit == '0 |-> !fault_in_use);
+  assert property (cfg_commit && cfg_shadow_q.watchdog_limit == '0 |-> $past(!fault_in_use));
   a_faults_only_with_watchdog :
   assert property (csr_fault_commit_o |-> $past(
       csr_all_cfg_o.watchdog_limit != '0 || !fault_shadow_active
