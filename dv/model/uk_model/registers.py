@@ -10,6 +10,10 @@ VERSION_MINOR = 0
 RETRY_LIMIT_RESET = 4
 PART_CMD_GO = 1 << 31
 PART_CMD_ABORT = 1 << 30
+# Wait states of every APB access once the ports are open. A read returns the state of
+# its wait-state cycle and clears on the edge that ends it, and a write acts on the edge
+# that completes it.
+APB_WAIT_STATES = 1
 
 
 @dataclass(frozen=True)

@@ -4,7 +4,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from tb import TestFailure, field, flit_value, set_bits, unsigned
 from uk_model import Header, packet_crc, region_members
 from uk_model.config import head_allowed
-from uk_model.registers import part_command
+from uk_model.registers import APB_WAIT_STATES, part_command
 
 # uk_flit_t bit positions, MSB first: valid, vc, head, tail, poison, frame_parity, data, data_parity
 FLIT_VALID = 38
@@ -158,19 +158,23 @@ class ApbPort:
     def __init__(self, tb):
         self.tb = tb
         self.dut = tb.dut
+        self.waits = None  # wait states of the last transfer
 
     async def access(self, address, write=False, data=0, strobe=0xF, prot=PRIVILEGED, at=None, limit=64):
-        """One transfer, completing at rising edge `at` when given. Returns (rdata, slverr, edge).
+        """One transfer acting on rising edge `at` when given. Returns (rdata, slverr, edge).
 
-        The setup phase is driven from the falling edge before edge at-1, so a zero-wait
-        transfer completes at edge `at`.
+        A write acts on the edge that completes it, and a read samples (and clears) on the
+        edge that ends its wait state, one before it completes. The returned edge is that
+        edge, so a read at edge e returns the state that edge e-1 left. With `at` given,
+        the setup phase may start in the cycle after an earlier transfer completed.
         """
         dut = self.dut
-        while True:
+        lead = 2 + (APB_WAIT_STATES if write else 0)  # setup driven this many edges ahead
+        if at is None or unsigned(dut.clk_i):
             await FallingEdge(dut.clk_i)
-            if at is None or self.tb.cycle >= at - 2:
-                break
-        if at is not None and self.tb.cycle != at - 2:
+        while at is not None and self.tb.cycle < at - lead:
+            await FallingEdge(dut.clk_i)
+        if at is not None and self.tb.cycle != at - lead:
             raise TestFailure(f"APB transfer for edge {at} asked for too late, at cycle {self.tb.cycle}")
         dut.apb_psel_i.value = 1
         dut.apb_penable_i.value = 0
@@ -181,7 +185,7 @@ class ApbPort:
         dut.apb_pprot_i.value = prot
         await FallingEdge(dut.clk_i)
         dut.apb_penable_i.value = 1
-        for _ in range(limit):
+        for waits in range(limit):
             # Sample the access phase once the drive has settled, ahead of the next edge.
             await Timer(1, unit="ps")
             if unsigned(dut.apb_pready_o):
@@ -189,11 +193,14 @@ class ApbPort:
             await FallingEdge(dut.clk_i)
         else:
             raise TestFailure(f"cycle watchdog: pready low for {limit} cycles at {address:#x}")
+        self.waits = waits
         rdata = unsigned(dut.apb_prdata_o)
         slverr = unsigned(dut.apb_pslverr_o)
         await RisingEdge(dut.clk_i)
         await ReadOnly()
-        edge = self.tb.cycle
+        edge = self.tb.cycle - (0 if write else APB_WAIT_STATES)
+        if at is not None and self.waits != APB_WAIT_STATES:
+            raise TestFailure(f"{self.waits} wait states at {address:#x}, acting edge {edge} instead of {at}")
         await FallingEdge(dut.clk_i)
         dut.apb_psel_i.value = 0
         dut.apb_penable_i.value = 0

@@ -278,8 +278,8 @@ async def test_injection_misroute_event(dut):
 
 
 async def misroute_then_access(tb, apb, port, header, delay, address, write=False, data=0):
-    """A misrouted head on injection link `port` sampled at edge e, and one access completing
-    at edge e + delay. Returns the read data."""
+    """A misrouted head on injection link `port` sampled at edge e, and one access at edge
+    e + delay (ApbPort). Returns the read data."""
     dut = tb.dut
     flit_handle = tb.link_flit(tb.config.m, port)
     credit_handle = tb.link_rsp(tb.config.m, port)
@@ -320,7 +320,7 @@ async def test_injection_event_clear_collision(dut):
     name = f"LINK_EVENT{port}"
     address = tb.registers[name].address
 
-    # The edge that sets the bit, from reads: a read completing at edge e shows edge e-1
+    # The edge that sets the bit, from reads: a read at edge e shows edge e-1
     seen = {}
     for delay in range(1, 9):
         value = await misroute_then_access(tb, apb, port, header, delay, address)
@@ -544,7 +544,7 @@ async def test_threshold_zero(dut):
 
 # CLAIM: FAULT_STATUS BIT 1 CLEARED IN THE CYCLE OF A NEW OVERFLOW
 async def commit_then_access(tb, apb, delay, address, write=False, data=0):
-    """FAULT_COMMIT, then one access completing `delay` edges after it. Returns the read data."""
+    """FAULT_COMMIT, then one access `delay` edges after it (ApbPort). Returns the read data."""
     _, error, edge = await apb.access(tb.registers["FAULT_COMMIT"].address, write=True, data=1)
     assert not error, "FAULT_COMMIT refused"
     value, error, done = await apb.access(address, write=write, data=data, at=edge + delay)
@@ -561,7 +561,7 @@ async def clear_overflow(tb):
 async def set_edge(tb, apb, name, low, high):
     """The edge after FAULT_COMMIT at which a register's overflow bit is first set.
 
-    A read completing at edge e returns the state that edge e-1 left, so the bit was set at
+    A read at edge e returns the state that edge e-1 left, so the bit was set at
     the edge before the first read that sees it.
     """
     address = tb.registers[name].address

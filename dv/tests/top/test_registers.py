@@ -1,10 +1,13 @@
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 from cocotbext.apb import ApbProt
 
 from partitions import ApbPort, command_result, inject_heads, write_refused
 from tb import PRIVILEGED, TEST_TIMEOUT_US, IrqWatch, setup, unsigned
 from uk_model import Label
+from uk_model.config import SWITCH_EDGE_IDLE
 from uk_model.registers import (
+    APB_WAIT_STATES,
     IRQ_FIREWALL,
     IRQ_LABEL,
     IRQ_OVERFLOW,
@@ -308,7 +311,7 @@ async def test_status_count_read_collision(dut):
     assert len(reports) == 60
     assert counted == len(reports), f"clearing reads counted {counted} of {len(reports)} reports"
     met = sum(1 for edge in edges if edge in reports)
-    tb.log.info(f"{len(reports)} reports, {len(edges)} clearing reads, {met} reads completing in a report cycle")
+    tb.log.info(f"{len(reports)} reports, {len(edges)} clearing reads, {met} reads clearing in a report cycle")
     assert met, "no clearing read met a report"
 
 
@@ -360,3 +363,101 @@ async def test_status_interrupt(dut):
     assert unsigned(dut.irq_o) == 0
     assert await tb.read("STATUS_COUNT2") == 1
     assert await tb.read("STATUS_COUNT2") == 0
+
+
+class ApbWatch:
+    """Completed APB transfers as (completing edge, wait states, error), from the bus alone."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.transfers = []
+        self.errors = []
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.tb.dut
+        waits = 0
+        while self.running:
+            # Values after the falling edge are the ones the next rising edge samples.
+            await FallingEdge(dut.clk_i)
+            await ReadOnly()
+            edge = self.tb.cycle + 1
+            ready = unsigned(dut.apb_pready_o)
+            error = unsigned(dut.apb_pslverr_o)
+            if error and not ready:
+                self.errors.append(f"edge {edge}: PSLVERR without PREADY")
+            if not (unsigned(dut.apb_psel_i) and unsigned(dut.apb_penable_i)):
+                if ready:
+                    self.errors.append(f"edge {edge}: PREADY outside an access phase")
+                waits = 0
+            elif ready:
+                self.transfers.append((edge, waits, error))
+                waits = 0
+            else:
+                waits += 1
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_apb_wait_states(dut):
+    """Every transfer has exactly the interface note's wait states, and a read returns the
+    state of its wait-state cycle, one edge before it completes."""
+    tb = await setup(dut, seed=609)
+    watch = ApbWatch(tb)
+    apb = ApbPort(tb)
+
+    # Reads and writes of every kind through the cocotbext-apb master, refused ones too
+    for register in tb.registers.values():
+        await tb.read(register.address)
+    for name in ("WATCHDOG_LIMIT", "IRQ_ENABLE", "PART_MASK5", "SW_LABEL3", "IRQ_STATUS", "LINK_EVENT9"):
+        await tb.write(name, tb.registers[name].reset or 0)
+    for address in UNMAPPED[:3] + UNALIGNED[:2]:
+        await tb.read(address, error=True)
+    await tb.write("ID", 0, error=True)
+    await tb.write("WATCHDOG_LIMIT", 0x40, error=True, prot=UNPRIVILEGED)
+
+    # Back to back through ApbPort, each acting on the edge asked for
+    # A write acts on its completing edge and a read samples on the edge before it, so
+    # with the setup phase in the cycle after a completion they act 2 + APB_WAIT_STATES and
+    # 2 edges after it.
+    completed = tb.cycle + 2
+    for name, write in (("WATCHDOG_LIMIT", True), ("WATCHDOG_LIMIT", False), ("CFG_COMMIT", True),
+                        ("WATCHDOG_LIMIT_ACTIVE", False), ("ID", False)):
+        at = completed + 2 + (APB_WAIT_STATES if write else 0)
+        data = 1 if name == "CFG_COMMIT" else 0x300
+        value, error, acted = await apb.access(tb.registers[name].address, write=write, data=data, at=at)
+        assert not error and acted == at and apb.waits == APB_WAIT_STATES, f"{name}: edge {acted}, asked {at}"
+        if name.startswith("WATCHDOG_LIMIT") and not write:
+            assert value == 0x300, f"{name} read {value:#x}"
+        completed = acted + (0 if write else APB_WAIT_STATES)
+
+    # Sample edge: the masks switch on the SWITCH_EDGE_IDLE-th edge after the go, so a read
+    # sampling on that edge sees the old mask and completes one edge later.
+    active48 = tb.registers["PART_MASK_ACTIVE48"].address
+    samples = []
+    for offset, masks in ((SWITCH_EDGE_IDLE, SPLIT), (SWITCH_EDGE_IDLE + 1, [0x3F] * 64)):
+        old = tb.config.free_mask[48]
+        for port in range(64):
+            if masks[port] != tb.config.free_mask[port]:
+                await tb.write(f"PART_MASK{port}", masks[port])
+        _, error, start = await apb.access(tb.registers["PART_CMD"].address, write=True, data=part_command(0, 0x3F))
+        assert not error
+        value, _, acted = await apb.access(active48, at=start + offset)
+        completed = [transfer for transfer in watch.transfers if transfer[0] > acted][:1]
+        samples.append((offset, value, completed))
+        expected = masks[48] if offset > SWITCH_EDGE_IDLE else old
+        assert value == expected, f"PART_MASK_ACTIVE48 {value:#x} read at edge {offset} after the go, expected {expected:#x}"
+        assert completed and completed[0][0] == acted + APB_WAIT_STATES, \
+            f"read sampling on edge {acted} completed at {completed[:1]}"
+        status = await tb.read("PART_STATUS")
+        while status & 1:
+            status = await tb.read("PART_STATUS")
+        assert command_result(status) == (True, False, 0), f"PART_STATUS {status:#x}"
+        tb.config.free_mask = list(masks)
+
+    watch.running = False
+    waits = sorted({transfer[1] for transfer in watch.transfers})
+    tb.log.info(f"{len(watch.transfers)} transfers, wait states {waits}, sample reads {samples}")
+    assert not watch.errors, "; ".join(watch.errors[:5])
+    assert len(watch.transfers) > len(tb.registers) and waits == [APB_WAIT_STATES], f"wait states seen: {waits}"
+    await tb.drain(limit=100)

@@ -12,6 +12,7 @@ from uk_model.config import PART_ERROR_ABORTED, SWITCH_EDGE_IDLE, abort_edge_out
 from uk_model.config import COMMIT_LABEL_EDGE, COMMIT_STEP_ONE_EDGE, HOLD_EDGE, label_commit_outcomes, region_holds_label
 from uk_model.registers import (
     ABORT_RESULT_EDGE,
+    APB_WAIT_STATES,
     IRQ_LINK_EVENT,
     IRQ_PART_DONE,
     PART_CMD_ABORT,
@@ -151,14 +152,16 @@ async def test_reset_assertion_and_port_opening(dut):
         await ReadOnly()
         seen.append((edge, unsigned(dut.tx_tile_tready_o) >> source & 1, unsigned(dut.apb_pready_o),
                      unsigned(dut.rx_tile_tvalid_o), unsigned(dut.tx_tile_status_valid_o), unsigned(dut.irq_o)))
-        if edge == 3:
+        if edge == 3 + APB_WAIT_STATES:
             read_data = unsigned(dut.apb_prdata_o)
             read_error = unsigned(dut.apb_pslverr_o)
     tb.log.info(f"(edge, tready[{source}], pready, egress valid, status valid, irq): {seen}")
     for edge, ready, pready, valid, status, irq in seen:
         assert not (valid or status or irq), f"edge {edge} after release: outputs {seen[edge - 1]}"
+        # The read held in its access phase has its wait state in the first open cycle.
         opened = edge >= 3
-        assert ready == opened and pready == opened, f"edge {edge} after release: tready {ready}, pready {pready}"
+        completing = edge >= 3 + APB_WAIT_STATES
+        assert ready == opened and pready == completing, f"edge {edge} after release: tready {ready}, pready {pready}"
     assert not read_error and read_data == tb.registers["PARAM"].reset, f"PARAM {read_data:#x}, PSLVERR {read_error}"
     await FallingEdge(dut.clk_i)
     dut.apb_psel_i.value = 0
@@ -189,13 +192,13 @@ async def test_partition_switch_and_abort_edges(dut):
     command = tb.registers["PART_CMD"].address
     active48 = tb.registers["PART_MASK_ACTIVE48"].address
 
-    # Reads that complete on the switch edge see the old mask, one edge later the new one.
+    # Reads at the switch edge see the old mask, one edge later the new one.
     for offset in (SWITCH_EDGE_IDLE, SWITCH_EDGE_IDLE + 1):
         target = UPPER_QUARTERS if tb.config.free_mask[48] == 0x1F else SPLIT
         start = await go(tb, apb, 32, 0x1F, target)
         value, _, _ = await apb.access(active48, at=start + offset)
         expected = target[48] if offset > SWITCH_EDGE_IDLE else tb.config.free_mask[48]
-        assert value == expected, f"PART_MASK_ACTIVE48 {value:#x} in a read completing {offset} edges after the go"
+        assert value == expected, f"PART_MASK_ACTIVE48 {value:#x} in a read at {offset} edges after the go"
         assert command_result(await wait_command(tb, 300)) == (True, False, 0)
         tb.config.free_mask[32:] = target[32:]
 
@@ -320,8 +323,8 @@ async def test_fault_commit_during_publication(dut):
 async def test_partition_command_edges(dut):
     """Hold, rejection and done of a command on an idle network, at their edges after the go.
 
-    A result reported on edge X is shown by PART_STATUS from edge X + 1, so a read that
-    completes on edge X + 2 returns it and one that completes on edge X + 1 still reads busy.
+    A result reported on edge X is shown by PART_STATUS from edge X + 1, so a read at edge
+    X + 2 returns it and one at edge X + 1 still reads busy (ApbPort edges).
     """
     tb = await setup(dut, seed=707)
     apb = ApbPort(tb)
@@ -367,10 +370,10 @@ async def test_partition_command_edges(dut):
             assert not error
             status, _, _ = await apb.access(status_address, at=start + offset)
             if offset == reported[name] + 1:
-                assert status & 1, f"{name}: PART_STATUS {status:#x} in a read completing {offset} edges after the go"
+                assert status & 1, f"{name}: PART_STATUS {status:#x} in a read at {offset} edges after the go"
             else:
                 assert command_result(status) == (expected_code == 0, expected_code != 0, expected_code) and \
-                    not status & 1, f"{name}: PART_STATUS {status:#x} in a read completing {offset} edges after the go"
+                    not status & 1, f"{name}: PART_STATUS {status:#x} in a read at {offset} edges after the go"
             await wait_command(tb, 300)
     assert await tb.read("PART_MASK_ACTIVE0") == 0x3F
     await tb.drain(limit=100)

@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from faults import (
     fault_setup,
@@ -290,13 +290,17 @@ async def raw_write(tb, name, value):
     dut.apb_pprot_i.value = 0b011
     await FallingEdge(dut.clk_i)
     dut.apb_penable_i.value = 1
+    # PREADY is sampled in the middle of the cycle, so the transfer is held through the
+    # edge that completes it.
     for _ in range(16):
-        await RisingEdge(dut.clk_i)
+        await ReadOnly()
         if unsigned(dut.apb_pready_o):
             error = unsigned(dut.apb_pslverr_o)
             break
+        await FallingEdge(dut.clk_i)
     else:
         raise TestFailure(f"cycle watchdog: no PREADY for a write to {name}")
+    await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
     dut.apb_psel_i.value = 0
     dut.apb_penable_i.value = 0

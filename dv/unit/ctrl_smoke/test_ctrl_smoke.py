@@ -36,6 +36,9 @@ RECOVERY_BOUND = 1500
 PUBLISH_CYCLES = CRITERION_EDGE + 1
 PORT_BITS = NUM_PORTS - 1
 TOKEN_QUIET_CYCLES = 8  # number stated for the token in the register note
+# Every APB access has one wait state once the ports are open (interface note). A read
+# returns the state of the wait-state cycle, and a write acts on the completing edge.
+APB_WAIT_STATES = 1
 CYCLE_LIMIT = 200_000
 
 # REGISTER MAP
@@ -163,10 +166,11 @@ class Bench:
             await RisingEdge(self.dut.clk_i)
 
     async def access(self, addr, write, data=0, strobe=0xF, privileged=True, setup_hook=None,
-                     access_hook=None):
+                     access_hook=None, complete_hook=None):
         """One APB4 transfer, starting after a rising edge. Returns (data, error).
 
-        The hooks drive other inputs in the setup cycle and in the first access cycle.
+        The hooks drive other inputs in the setup cycle, in the first access cycle (the
+        wait state, in which a read samples) and in the completing cycle.
         """
         dut = self.dut
         if setup_hook:
@@ -188,9 +192,13 @@ class Bench:
             if get(dut.apb_pready_o):
                 result = (get(dut.apb_prdata_o), get(dut.apb_pslverr_o))
                 break
+            assert not get(dut.apb_pslverr_o), "PSLVERR without PREADY"
             waits += 1
-            assert waits < 8, "PREADY never rose"
+            assert waits <= APB_WAIT_STATES, f"{waits} wait states at {addr:#05x}"
             await RisingEdge(dut.clk_i)
+            if complete_hook:
+                complete_hook()
+        assert waits == APB_WAIT_STATES, f"{waits} wait states at {addr:#05x}"
         await RisingEdge(dut.clk_i)
         dut.apb_psel_i.value = 0
         dut.apb_penable_i.value = 0
@@ -494,7 +502,7 @@ async def test_register_basics(dut):
 
 @cocotb.test()
 async def test_ready_after_reset(dut):
-    """PREADY stays low in reset and in the first cycle after it."""
+    """PREADY stays low in reset and in the first cycle after it, then one wait state."""
     bench = Bench(dut)
     await bench.start()
     dut.apb_psel_i.value = 1
@@ -515,6 +523,10 @@ async def test_ready_after_reset(dut):
     assert not get(dut.apb_pready_o)
     await RisingEdge(dut.clk_i)
     dut.accept_enable_i.value = 1
+    # The first open cycle is the wait state of the transfer held in its access phase.
+    await ReadOnly()
+    assert not get(dut.apb_pready_o)
+    await RisingEdge(dut.clk_i)
     await ReadOnly()
     assert get(dut.apb_pready_o)
     assert get(dut.apb_prdata_o) == 0x554B4D31
@@ -522,6 +534,59 @@ async def test_ready_after_reset(dut):
     dut.apb_psel_i.value = 0
     dut.apb_penable_i.value = 0
     await RisingEdge(dut.clk_i)
+
+
+@cocotb.test()
+async def test_wait_state_and_sample_cycle(dut):
+    """One wait state per access, reads sampled in it, writes acting on the completing edge."""
+    bench = Bench(dut)
+    await bench.start()
+    box_bits = (1 << NUM_BOXES) - 1
+    values = {"setup": 0x1111_1111 & box_bits, "wait": 0x2222_2222 & box_bits,
+              "complete": 0x4444_4444 & box_bits}
+
+    def drive(phase):
+        return lambda: setattr(dut.fabric_all_stagem_active_i, "value", values[phase])
+
+    value, error = await bench.access(STAGEM_ACTIVE, False, setup_hook=drive("setup"),
+                                      access_hook=drive("wait"), complete_hook=drive("complete"))
+    dut.fabric_all_stagem_active_i.value = 0
+    assert not error
+    assert value == values["wait"], f"STAGEM_ACTIVE read {value:#x}, wait-state value {values['wait']:#x}"
+
+    # Back to back, with PSEL held between transfers
+    for addr in (ID, STAGEM_ACTIVE, VERSION, 0x00C):
+        value, error = await bench.access(addr, False)
+        assert error == (addr == 0x00C)
+        if addr == ID:
+            assert value == 0x554B4D31
+
+    # A commit acts on the edge that completes its write, not on the wait state's edge.
+    await bench.write(WATCHDOG_LIMIT, 700)
+    before = get(dut.csr_all_cfg_o)
+    dut.apb_psel_i.value = 1
+    dut.apb_penable_i.value = 0
+    dut.apb_paddr_i.value = CFG_COMMIT
+    dut.apb_pwrite_i.value = 1
+    dut.apb_pwdata_i.value = 1
+    dut.apb_pstrb_i.value = 0xF
+    dut.apb_pprot_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.apb_penable_i.value = 1
+    await ReadOnly()
+    assert not get(dut.apb_pready_o) and not get(dut.apb_pslverr_o)
+    await RisingEdge(dut.clk_i)
+    await ReadOnly()
+    assert get(dut.apb_pready_o) and not get(dut.apb_pslverr_o)
+    assert get(dut.csr_all_cfg_o) == before, "CFG_COMMIT acted before its transfer completed"
+    await RisingEdge(dut.clk_i)
+    dut.apb_psel_i.value = 0
+    dut.apb_penable_i.value = 0
+    await ReadOnly()
+    assert not get(dut.apb_pready_o)
+    assert get(dut.csr_all_cfg_o) != before, "CFG_COMMIT did not act on its completing edge"
+    await RisingEdge(dut.clk_i)
+    assert await bench.read(WATCHDOG_LIMIT_ACTIVE) == 700
 
 
 @cocotb.test()
@@ -996,7 +1061,7 @@ async def test_same_cycle_collisions(dut):
     dut.tx_status_valid_i.value = 0
     await RisingEdge(dut.clk_i)
     assert (await bench.read(IRQ_STATUS)) & 0x20
-    _, error = await bench.access(IRQ_STATUS, True, 0x20, access_hook=report)
+    _, error = await bench.access(IRQ_STATUS, True, 0x20, complete_hook=report)
     quiet()
     assert not error
     assert (await bench.read(IRQ_STATUS)) & 0x20, "status event lost under its own clear"
@@ -1004,8 +1069,8 @@ async def test_same_cycle_collisions(dut):
     assert await bench.read(IRQ_STATUS) == 0
 
     # Status count: the clearing read sees the old count, the new report starts at 1
-    value, _ = await bench.access(STATUS_COUNT + 4 * port, False, access_hook=report)
-    quiet()
+    value, _ = await bench.access(STATUS_COUNT + 4 * port, False, access_hook=report,
+                                  complete_hook=quiet)
     assert value == 2, f"count before the read {value}"
     assert await bench.read(STATUS_COUNT + 4 * port) == 1
 
@@ -1231,7 +1296,7 @@ async def test_link_events(dut):
     def event():
         dut.rx_event_i.value = event_vector({port: 0b0100})
 
-    _, error = await bench.access(LINK_EVENT + 4 * port, True, 0xF0F, access_hook=event)
+    _, error = await bench.access(LINK_EVENT + 4 * port, True, 0xF0F, complete_hook=event)
     dut.rx_event_i.value = 0
     assert not error
     assert await bench.read(LINK_EVENT + 4 * port) == 0b0100 << 8
@@ -1307,10 +1372,12 @@ async def test_event_records_random(dut):
     width = 2 * NUM_BOXES
     records = {"fabric_csr_firewall_i": (FIREWALL_EVENT, RecordModel()),
                "fabric_csr_overflow_i": (OVERFLOW_EVENT, RecordModel())}
-    # Events driven in one cycle reach the record at the second edge after it, and a read
-    # clears at the edge that ends its access phase, ahead of the events of that edge.
+    # Events driven in one cycle reach the record at the second edge after it. A read
+    # returns the record of its wait-state cycle and clears it at the edge that ends that
+    # cycle, ahead of the events of that edge.
     driven = []  # per cycle: {signal: events}
-    read_phase = None  # (register, model, cycle of the setup phase)
+    read_phase = None  # (register, cycle of the setup phase)
+    sampled = None  # record word of the wait-state cycle
     clears = {}  # edge -> model
     seen = set()  # empty, counting and saturated records read
     mode = "quiet"
@@ -1336,6 +1403,8 @@ async def test_event_records_random(dut):
             dut.apb_pprot_i.value = 1
         elif read_phase is not None and read_phase[1] == cycle - 1:
             dut.apb_penable_i.value = 1
+        elif read_phase is not None and read_phase[1] == cycle - 1 - APB_WAIT_STATES:
+            pass
         elif read_phase is not None:
             dut.apb_psel_i.value = 0
             dut.apb_penable_i.value = 0
@@ -1351,17 +1420,22 @@ async def test_event_records_random(dut):
 
         if read_phase is not None and read_phase[1] == cycle - 1:
             await ReadOnly()
-            name = read_phase[0]
-            address, model = records[name]
-            assert not get(dut.apb_pslverr_o)
-            value = get(dut.apb_prdata_o)
-            assert value == model.word(), \
-                f"cycle {cycle}: {address:#05x} read {value:#x}, model {model.word():#x}"
+            address, model = records[read_phase[0]]
+            assert not get(dut.apb_pready_o), f"cycle {cycle}: no wait state"
+            sampled = model.word()
             clears[cycle + 1] = model
             if model.record is None:
                 seen.add("empty")
             else:
                 seen.add("saturated" if model.record[2] == 15 else "counting")
+        elif read_phase is not None and read_phase[1] == cycle - 1 - APB_WAIT_STATES:
+            await ReadOnly()
+            address, model = records[read_phase[0]]
+            assert get(dut.apb_pready_o), f"cycle {cycle}: PREADY low after the wait state"
+            assert not get(dut.apb_pslverr_o)
+            value = get(dut.apb_prdata_o)
+            assert value == sampled, \
+                f"cycle {cycle}: {address:#05x} read {value:#x}, model {sampled:#x}"
         await RisingEdge(dut.clk_i)
     for name in records:
         getattr(dut, name).value = 0
@@ -1587,8 +1661,10 @@ async def test_part_abort(dut):
     assert active_masks(dut) == halves
 
     # In the cycle of the switch. On an idle region the masks change on the 7th edge after
-    # the go, so an abort written back to back from the 4th edge on meets the switch.
-    for gap, expected in ((4, "aborted"), (5, "done")):
+    # the go, so an abort completing on the 6th edge meets the switch and wins, and one on
+    # the 7th comes after it. A transfer started after `gap` idle edges completes on edge
+    # gap + 2 + APB_WAIT_STATES.
+    for gap, expected in ((4 - APB_WAIT_STATES, "aborted"), (5 - APB_WAIT_STATES, "done")):
         before = active_masks(dut)
         target = whole if before == halves else halves
         await start_command(bench, target, 0, 0x3F)
