@@ -379,6 +379,19 @@ Code review of the main path
      - Run histories and repeats cut. Figures live in the README, and each rule that
        verification needs appears once.
      - none (documents)
+   * - CR-18
+     - The block stitched from the unit netlists missed setup at the slow corner by
+       6.82 ns into ``apb_prdata_o``. The read multiplexer ran from other units' outputs
+       and from the 64-way port indexing to the output's 2.5 ns budget.
+     - medium
+     - ``apb_prdata_o``, ``apb_pslverr_o``, ``apb_pready_o`` and ``irq_o`` leave from
+       flops. Every transfer has one wait state, in which a read samples and clears and
+       the refusal of a write is decided. A write acts on its completing edge, so the
+       latencies counted from it are unchanged.
+     - ``ctrl_smoke.test_wait_state_and_sample_cycle``, ``test_event_records_random``,
+       ``test_same_cycle_collisions``, ``test_registers.test_apb_wait_states``,
+       assertions ``a_one_wait_state`` and ``a_read_clear_completes``, unit run of
+       ``uk_csr`` in ``make synth``
 
 Partition commands under traffic
 ================================

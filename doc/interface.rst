@@ -626,6 +626,52 @@ on it (the stage-0 box, or the stage-1 box behind a bypassed stage-0 box). Both 
 events set the same bits, count towards ``PORT_FAULT_LO`` and ``PORT_FAULT_HI`` against
 ``FAULT_THRESHOLD``, and raise interrupt bits 6 and 8.
 
+APB timing
+----------
+
+Every APB transfer has exactly one wait state. ``apb_pready_o`` is low in the first
+cycle of the access phase and high in the second. ``apb_pready_o``, ``apb_prdata_o``,
+``apb_pslverr_o`` and ``irq_o`` are driven from flops, and ``apb_pslverr_o`` is high only
+together with ``apb_pready_o``. A transfer whose access phase begins before the ports
+open after reset has its wait state in the first open cycle (see Reset), so no transfer
+waits more than one cycle once the ports are open.
+
+Counting rising edges from the one that ends the setup phase as edge 1, the wait state is
+the cycle between edges 1 and 2, and the transfer completes on edge 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - on edge 2, which ends the wait state
+     - on edge 3, which completes the transfer
+   * - read
+     - every register is sampled as it stands in the wait-state cycle, and a clearing
+       read (``STATUS_COUNT``, ``FIREWALL_EVENT``, ``OVERFLOW_EVENT``) clears
+     - the sampled data is returned
+   * - write
+     - the refusal is decided from the state in the wait-state cycle
+     - the write acts, or ``PSLVERR`` is returned and nothing changes
+
+This gives the outcome wherever an access meets other activity:
+
+- A read returns the state that edge 1 left. A count, event record, status bit or
+  published value that changes on edge 2 or later is not in the data. A report or event
+  that a clearing read's register takes on edge 2 meets the clear as the register note's
+  table gives, and is returned by the next read.
+- A register clears only on edge 2, and the transfer then completes unconditionally in
+  the next cycle, so no clear is made for a transfer that does not complete. Only a
+  reset can come between, and it clears the register as well.
+- A write acts on the edge that completes it, which is the edge from which the notes
+  count the latency of a write. A write-one-to-clear meets the hardware events of its
+  completing cycle.
+- ``PART_STATUS`` busy and the watchdog rule are taken in the wait-state cycle. A
+  ``PART_CMD`` write with bit 30 set that meets a busy command there is an abort, so it
+  starts no command even if the command ends before edge 3. It then has no effect.
+- One APB port never lets a read meet a write. A transfer takes at least three cycles,
+  so a read whose setup phase follows the completion of a write samples on the 2nd edge
+  after it and sees the write.
+
 Reset
 =====
 
@@ -640,9 +686,10 @@ is synchronized inside the block. Counting rising edges of ``clk_i`` from the re
 the assertion of ``rst_ni`` up to that 3rd edge:
 
 * ``tx_tile_tready_o`` and ``apb_pready_o`` are low, so no ingress beat and no APB
-  transfer completes. The cycle after the 3rd edge accepts both. An APB transfer whose
-  setup phase started earlier completes normally in that cycle, because the address is
-  decoded again in every selected cycle;
+  transfer completes. The cycle after the 3rd edge accepts an ingress beat and is the
+  wait state of an APB transfer already in its access phase, which completes in the
+  cycle after the 4th edge. A setup phase that started earlier is taken, because the
+  address is decoded again in every selected cycle;
 * ``rx_tile_tvalid_o``, ``tx_tile_status_valid_o`` and ``irq_o`` are low, from the
   assertion itself, not from the next edge;
 * ``PSLVERR`` and ``PRDATA`` have no meaning while ``apb_pready_o`` is low.

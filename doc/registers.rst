@@ -3,18 +3,17 @@ Registers
 =========
 
 Software sees Uckfield-MIN through an APB4 slave with a 12-bit byte address and 32-bit
-registers. Every register is word aligned. The slave answers with zero wait states, so
-``apb_pready_o`` is high in every access phase, except from the assertion of reset up to
-the 3rd rising edge after its release (interface note, Reset). Byte strobes are honoured
-on writes. A bit whose strobe is low keeps its value, and an action bit (a commit or go)
+registers. Every register is word aligned. Every transfer has one wait state, and
+``apb_pready_o`` stays low from the assertion of reset up to the 4th rising edge after
+its release (interface note, APB timing and Reset). Byte strobes are honoured on writes. A bit whose strobe is low keeps its value, and an action bit (a commit or go)
 whose strobe is low does nothing.
 
 The configuration that the network uses is held in two copies. Software writes a shadow
 register, and the shadow is copied to the active state by a commit. Shadow registers read
 back the shadow value, which may differ from the state in use. The state in use is read
 from separate read-only registers (table below). Read data and ``PSLVERR`` reflect the
-state in the access phase of the transfer, and a write takes effect in the edge that
-ends its access phase.
+state in the wait-state cycle of the transfer, a clearing read clears on the edge that
+ends that cycle, and a write takes effect on the edge that completes it.
 
 Register map
 ============
@@ -279,7 +278,8 @@ The slave answers ``PSLVERR`` and changes nothing in these cases:
 - a write to a read-only register;
 - a write with ``PPROT[0]`` low (an unprivileged access);
 - a write to ``PART_MASK`` or ``PART_TIMEOUT`` while ``PART_STATUS`` shows busy, and a
-  write to ``PART_CMD`` while busy that does not set bit 30 (abort);
+  write to ``PART_CMD`` while busy that does not set bit 30 (abort), busy being taken
+  in the wait-state cycle of the write;
 - a ``CFG_COMMIT`` or ``FAULT_COMMIT`` refused by the watchdog rule below.
 
 Reads by unprivileged masters are allowed, and a clearing read clears whatever its
@@ -541,18 +541,18 @@ Where hardware and software meet on one field in the same cycle, nothing is lost
      - in the same cycle as
      - outcome
    * - ``IRQ_STATUS``
-     - a write-one-to-clear and a new event of the same bit
+     - a write-one-to-clear (its completing cycle) and a new event of the same bit
      - the bit stays set
    * - ``LINK_EVENT[p]``
-     - a write-one-to-clear and a new event of the same bit
+     - a write-one-to-clear (its completing cycle) and a new event of the same bit
      - the bit stays set
    * - ``STATUS_COUNT[p]``
-     - the clearing read and a report of port p
+     - the clearing read (its wait-state cycle) and a report of port p
      - the read returns the count before the report, and the half of that report starts
        again at 1
    * - ``FIREWALL_EVENT``, ``OVERFLOW_EVENT``
-     - the clearing read and an event reaching the record (reported by the fabric in the
-       setup cycle of the read)
+     - the clearing read (its wait-state cycle) and an event reaching the record
+       (reported by the fabric in the setup cycle of the read)
      - the read returns the old record and the event starts a new one
    * - ``FAULT_STATUS`` bit 1
      - the write that clears ``IRQ_STATUS`` bit 2 and a new overflow
