@@ -98,7 +98,8 @@ Each test checks delivery against the model as above, and the outcome named here
    written as the directed cases PC-1 to PC-8 in ``dv/tests/cases/protocol_cases.rst``."
    ``test_registers``, "Reset values, field masks, ``PSLVERR`` on unmapped addresses,
    read-only registers and unprivileged writes, strobes, shadow and active copies,
-   ``irq_o``, write-one-to-clear and interrupt collisions."
+   ``irq_o``, write-one-to-clear and interrupt collisions. One wait state on every transfer
+   seen on the bus, and a read sampling on the edge before it completes."
    ``test_reset``, "Reset with 16-beat worms in flight, in mid-command and in mid-recovery.
    Ports not ready in reset and in the first cycle after it, registers at reset values, and
    an APB access and an AXI beat in that first cycle that both complete."

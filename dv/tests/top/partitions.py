@@ -1,5 +1,6 @@
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from tb import TestFailure, field, flit_value, set_bits, unsigned
 from uk_model import Header, packet_crc, region_members
@@ -159,6 +160,7 @@ class ApbPort:
         self.tb = tb
         self.dut = tb.dut
         self.waits = None  # wait states of the last transfer
+        self.returned = None  # simulation time at which the last transfer returned
 
     async def access(self, address, write=False, data=0, strobe=0xF, prot=PRIVILEGED, at=None, limit=64):
         """One transfer acting on rising edge `at` when given. Returns (rdata, slverr, edge).
@@ -166,11 +168,11 @@ class ApbPort:
         A write acts on the edge that completes it, and a read samples (and clears) on the
         edge that ends its wait state, one before it completes. The returned edge is that
         edge, so a read at edge e returns the state that edge e-1 left. With `at` given,
-        the setup phase may start in the cycle after an earlier transfer completed.
+        the setup phase may follow this port's previous transfer back to back.
         """
         dut = self.dut
         lead = 2 + (APB_WAIT_STATES if write else 0)  # setup driven this many edges ahead
-        if at is None or unsigned(dut.clk_i):
+        if at is None or self.returned != get_sim_time():
             await FallingEdge(dut.clk_i)
         while at is not None and self.tb.cycle < at - lead:
             await FallingEdge(dut.clk_i)
@@ -207,6 +209,7 @@ class ApbPort:
         dut.apb_pwrite_i.value = 0
         dut.apb_pstrb_i.value = 0
         dut.apb_pprot_i.value = 0
+        self.returned = get_sim_time()
         return rdata, slverr, edge
 
 

@@ -163,6 +163,8 @@ async def test_reset_assertion_and_port_opening(dut):
         completing = edge >= 3 + APB_WAIT_STATES
         assert ready == opened and pready == completing, f"edge {edge} after release: tready {ready}, pready {pready}"
     assert not read_error and read_data == tb.registers["PARAM"].reset, f"PARAM {read_data:#x}, PSLVERR {read_error}"
+    # The transfer is held through the edge that completes it.
+    await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
     dut.apb_psel_i.value = 0
     dut.apb_penable_i.value = 0
