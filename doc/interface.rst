@@ -687,8 +687,8 @@ the assertion of ``rst_ni`` up to that 3rd edge:
 
 * ``tx_tile_tready_o`` and ``apb_pready_o`` are low, so no ingress beat and no APB
   transfer completes. The cycle after the 3rd edge accepts an ingress beat and is the
-  wait state of an APB transfer already in its access phase, which completes in the
-  cycle after the 4th edge. A setup phase that started earlier is taken, because the
+  wait state of an APB transfer already in its access phase, which has
+  ``apb_pready_o`` high in the cycle after the 4th edge. A setup phase that started earlier is taken, because the
   address is decoded again in every selected cycle;
 * ``rx_tile_tvalid_o``, ``tx_tile_status_valid_o`` and ``irq_o`` are low, from the
   assertion itself, not from the next edge;
