@@ -659,9 +659,9 @@ This gives the outcome wherever an access meets other activity:
   published value that changes on edge 2 or later is not in the data. A report or event
   that a clearing read's register takes on edge 2 meets the clear as the register note's
   table gives, and is returned by the next read.
-- A register clears only on edge 2, and the transfer then completes unconditionally in
-  the next cycle, so no clear is made for a transfer that does not complete. Only a
-  reset can come between, and it clears the register as well.
+- A clearing read clears only on edge 2, and the transfer then completes
+  unconditionally in the next cycle, so no clear is made for a transfer that does not
+  complete. Only a reset can come between, and it clears the register as well.
 - A write acts on the edge that completes it, which is the edge from which the notes
   count the latency of a write. A write-one-to-clear meets the hardware events of its
   completing cycle.
@@ -688,8 +688,8 @@ the assertion of ``rst_ni`` up to that 3rd edge:
 * ``tx_tile_tready_o`` and ``apb_pready_o`` are low, so no ingress beat and no APB
   transfer completes. The cycle after the 3rd edge accepts an ingress beat and is the
   wait state of an APB transfer already in its access phase, which has
-  ``apb_pready_o`` high in the cycle after the 4th edge. A setup phase that started earlier is taken, because the
-  address is decoded again in every selected cycle;
+  ``apb_pready_o`` high in the cycle after the 4th edge. A setup phase that started
+  earlier is taken, because the address is decoded again in every selected cycle;
 * ``rx_tile_tvalid_o``, ``tx_tile_status_valid_o`` and ``irq_o`` are low, from the
   assertion itself, not from the next edge;
 * ``PSLVERR`` and ``PRDATA`` have no meaning while ``apb_pready_o`` is low.

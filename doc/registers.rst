@@ -5,8 +5,9 @@ Registers
 Software sees Uckfield-MIN through an APB4 slave with a 12-bit byte address and 32-bit
 registers. Every register is word aligned. Every transfer has one wait state, and
 ``apb_pready_o`` stays low from the assertion of reset up to the 4th rising edge after
-its release (interface note, APB timing and Reset). Byte strobes are honoured on writes. A bit whose strobe is low keeps its value, and an action bit (a commit or go)
-whose strobe is low does nothing.
+its release (interface note, APB timing and Reset). Byte strobes are honoured on writes.
+A bit whose strobe is low keeps its value, and an action bit (a commit or go) whose
+strobe is low does nothing.
 
 The configuration that the network uses is held in two copies. Software writes a shadow
 register, and the shadow is copied to the active state by a commit. Shadow registers read
