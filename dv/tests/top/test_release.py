@@ -455,11 +455,13 @@ async def test_label_commit_against_partition_switch(dut):
             value, _, edge = await apb.access(label0, at=at)
             reads.append((edge, value))
 
-        # LABEL0 is read every 3rd edge from the commit, around the go, until it shows the label.
+        # LABEL0 is read every 4th edge from the commit, around the go, until it shows the label.
         if offset < 0:
             _, _, edge = await apb.access(commit, write=True, data=1)
             start = edge - offset
-            while tb.cycle + 6 <= start and not any(value for _, value in reads):
+            # A read takes 3 + APB_WAIT_STATES edges and the go needs 2 + APB_WAIT_STATES
+            # ahead of its edge.
+            while tb.cycle + 6 + APB_WAIT_STATES <= start and not any(value for _, value in reads):
                 await read_label()
             await apb.access(command, write=True, data=part_command(32, 0x1F), at=start)
         else:
