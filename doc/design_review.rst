@@ -395,6 +395,19 @@ Code review of the main path
        one cycle late, assertions ``a_stagem_flag_pair_stays``, ``a_stagem_flag_in_path``
        and ``a_switch_done_targets``, ``test_recovery``, ``test_faults``,
        ``test_partitions``, ``test_partition_events``, ``test_review_fixes``, ``test_perf``
+   * - CR-18
+     - The block stitched from the unit netlists missed setup at the slow corner by
+       6.82 ns into ``apb_prdata_o``. The read multiplexer ran from other units' outputs
+       and from the 64-way port indexing to the output's 2.5 ns budget.
+     - medium
+     - ``apb_prdata_o``, ``apb_pslverr_o``, ``apb_pready_o`` and ``irq_o`` leave from
+       flops. Every transfer has one wait state, in which a read samples and clears and
+       the refusal of a write is decided. A write acts on its completing edge, so the
+       latencies counted from it are unchanged.
+     - ``ctrl_smoke.test_wait_state_and_sample_cycle``, ``test_event_records_random``,
+       ``test_same_cycle_collisions``, ``test_registers.test_apb_wait_states``,
+       assertions ``a_one_wait_state`` and ``a_read_clear_completes``, unit run of
+       ``uk_csr`` in ``make synth``
    * - CR-19
      - One bit of the fabric's fault-state register (the watchdog limit) drove 512 pins in
        all 224 boxes from one flip-flop (-0.91 ns).
