@@ -392,7 +392,9 @@ Code review of the main path
        drops its flag from the cycle in which both VCs are held, at least one cycle
        before its switch cycle, while a returning enable can still revert the leave.
      - ``fabric_smoke.reenable_during_healthy_leave`` with port models that read the flag
-       one cycle late, assertions ``a_stagem_flag_pair_stays``, ``a_stagem_flag_in_path``
+       one cycle late (on a copy with the flag registered alone, built at 16 ports, it
+       fails at ``a_stagem_flag_pair_stays``), assertions ``a_stagem_flag_pair_stays``,
+       ``a_stagem_flag_in_path``
        and ``a_switch_done_targets``, ``test_recovery``, ``test_faults``,
        ``test_partitions``, ``test_partition_events``, ``test_review_fixes``, ``test_perf``
    * - CR-19
