@@ -148,13 +148,14 @@ Vote events and in-sync set
 ``vote_all_event`` (``uk_ls_vote_event_t``, to recovery and registers) is valid for one
 cycle in c2 for every classified set of heads, with the outcome, the replicas voted
 (``present``), the replicas that left sync with their reason, the offset of the beat in
-its epoch and, for an agreed marker, the checkpoint number. ``resync`` is set on a commit
-after which a member (``recovery_vote_control.member``) is out of sync.
+its epoch and, for an agreed marker, the checkpoint number. ``targets`` holds, on a
+commit, the members (``recovery_vote_control.member`` as the vote saw it) that are out of
+sync after it. The recovery unit resynchronizes these, less any that the same vote retires.
 ``vote_all_sync`` is the in-sync set from flops, updated in the same edge as the event.
 
 The vote classifies in a cycle where ``recovery_vote_control.enable`` and room are high
 and either every in-sync replica has a head or a missing one has timed out. The outcome
-table is in the interface note (Voting). After a split or a commit with ``resync`` set
+table is in the interface note (Voting). After a split or a commit with ``targets`` set
 the vote waits. It leaves the wait in the cycle ``resume`` is high, loading ``sync`` into
 the in-sync set, clearing the offset and starting the restart timer of every replica in
 ``restart``, and classifies again from the next cycle. The timers run only while enable
@@ -181,10 +182,14 @@ reached the epoch unit.
 Epoch to recovery and registers
 -------------------------------
 
-``epoch_all_event`` (``uk_ls_epoch_event_t``) holds pulses. ``commit`` follows the write
-of an agreed marker (c3). ``mismatch`` is set in c4 of the mismatching beat with its
-offset, and from then the epoch unit halts, drops every beat from the vote and releases
-nothing until a rollback or realign. ``memory`` reports the SECDED result of a replay read
+``epoch_all_event`` (``uk_ls_epoch_event_t``) holds pulses. ``commit`` follows an agreed
+marker (c3) with its checkpoint number. ``mismatch`` is set in c4 of the mismatching beat
+with its offset, and from the compare in c3 the epoch unit halts, drops every beat from
+the vote and releases nothing until a rollback or realign. A marker whose c2 is the c3 of a
+mismatching beat therefore does not commit, so commit and mismatch never come in one
+cycle. The recovery unit takes commits from this event, not from the vote event. An agreed
+marker at an offset below the release count is a replay mismatch, because the released
+stream had more beats in that epoch. ``memory`` reports the SECDED result of a replay read
 with its slot. ``epoch_csr_status`` (``uk_ls_epoch_status_t``) shows replay, halt and the
 release count.
 

@@ -154,7 +154,7 @@ package uk_ls_pkg;
     uk_ls_outcome_e                 outcome;
     uk_ls_split_e                   split;    // with OUTCOME_SPLIT
     logic                           marker;   // the voted heads were markers
-    logic                           resync;   // commit with a member out of sync
+    logic [NumReplicas-1:0]         targets;  // members out of sync after a commit, to resync
     logic [NumReplicas-1:0]         present;  // in-sync heads that were voted
     logic [NumReplicas-1:0]         leave;    // replicas that left sync
     uk_ls_leave_e [NumReplicas-1:0] reason;   // per replica in leave
@@ -185,8 +185,11 @@ package uk_ls_pkg;
     logic [BufferAddrWidth-1:0] slot;
   } uk_ls_memory_event_t;
 
+  // A commit and a mismatch are never reported in one cycle: a mismatch found in the cycle
+  // of a commit suppresses the commit.
   typedef struct packed {
     logic                   commit;    // the commit pointer moved
+    logic [EpochWidth-1:0]  number;    // checkpoint number of the commit
     logic                   mismatch;  // replay mismatch, the epoch unit halted
     logic [OffsetWidth-1:0] offset;    // of the mismatching beat
     uk_ls_memory_event_t    memory;    // found by the replay read
@@ -221,10 +224,10 @@ package uk_ls_pkg;
   typedef struct packed {
     uk_ls_state_e                           state;
     uk_ls_stop_e                            stop;
-    logic                                   synchronized;  // a commit since alignment
+    logic                                   committed;  // a commit since alignment
     logic [NumReplicas-1:0]                 live;
-    logic [NumReplicas-1:0]                 pending;       // readmitted, not yet resynced
-    logic [EpochWidth-1:0]                  epoch;         // last committed checkpoint
+    logic [NumReplicas-1:0]                 pending;    // readmitted, not yet resynced
+    logic [EpochWidth-1:0]                  epoch;      // last committed checkpoint
     logic [NumReplicas-1:0][ScoreWidth-1:0] score;
   } uk_ls_recovery_status_t;
 
