@@ -249,6 +249,116 @@ package uk_ls_pkg;
     logic [EpochWidth-1:0]   epoch;
   } uk_ls_record_t;
 
+  // REGISTER MAP
+  localparam logic [DataWidth-1:0] IdValue = 32'h554B_4C31;  // "UKL1"
+  localparam logic [7:0] VersionMajor = 8'd1;
+  localparam logic [7:0] VersionMinor = 8'd0;
+
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrParam = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrVersion = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrSkewLimit = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrRestartTimeout = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrAckTimeout = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrRetireThreshold = 12'h01C;
+  localparam logic [ApbAddrWidth-1:0] AddrRollbackLimit = 12'h020;
+  localparam logic [ApbAddrWidth-1:0] AddrEpochLimit = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] AddrSingleEnable = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] AddrCfgCommit = 12'h02C;
+  localparam logic [ApbAddrWidth-1:0] AddrSkewLimitActive = 12'h030;
+  localparam logic [ApbAddrWidth-1:0] AddrRestartTimeoutActive = 12'h034;
+  localparam logic [ApbAddrWidth-1:0] AddrAckTimeoutActive = 12'h038;
+  localparam logic [ApbAddrWidth-1:0] AddrRetireThresholdActive = 12'h03C;
+  localparam logic [ApbAddrWidth-1:0] AddrRollbackLimitActive = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrEpochLimitActive = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrSingleEnableActive = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrCommand = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] AddrEpoch = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] AddrScore = 12'h05C;
+  localparam logic [ApbAddrWidth-1:0] AddrDissentRecord = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrSplitRecord = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrMismatchRecord = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] AddrCorrectedRecord = 12'h06C;
+  localparam logic [ApbAddrWidth-1:0] AddrUncorrectedRecord = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] AddrDissentCount = 12'h080;  // one word per replica
+  localparam logic [ApbAddrWidth-1:0] AddrRollbackCount = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] AddrResyncCount = 12'h090;
+  localparam logic [ApbAddrWidth-1:0] AddrRetireCount = 12'h094;
+  localparam logic [ApbAddrWidth-1:0] AddrCorrectedCount = 12'h098;
+  localparam logic [ApbAddrWidth-1:0] AddrUncorrectedCount = 12'h09C;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h0A0;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqEnable = 12'h0A4;
+
+  typedef enum logic [5:0] {
+    REG_NONE,
+    REG_ID,
+    REG_PARAM,
+    REG_VERSION,
+    REG_SKEW_LIMIT,
+    REG_RESTART_TIMEOUT,
+    REG_ACK_TIMEOUT,
+    REG_RETIRE_THRESHOLD,
+    REG_ROLLBACK_LIMIT,
+    REG_EPOCH_LIMIT,
+    REG_SINGLE_ENABLE,
+    REG_CFG_COMMIT,
+    REG_SKEW_LIMIT_ACTIVE,
+    REG_RESTART_TIMEOUT_ACTIVE,
+    REG_ACK_TIMEOUT_ACTIVE,
+    REG_RETIRE_THRESHOLD_ACTIVE,
+    REG_ROLLBACK_LIMIT_ACTIVE,
+    REG_EPOCH_LIMIT_ACTIVE,
+    REG_SINGLE_ENABLE_ACTIVE,
+    REG_COMMAND,
+    REG_STATUS,
+    REG_EPOCH,
+    REG_SCORE,
+    REG_DISSENT_RECORD,
+    REG_SPLIT_RECORD,
+    REG_MISMATCH_RECORD,
+    REG_CORRECTED_RECORD,
+    REG_UNCORRECTED_RECORD,
+    REG_DISSENT_COUNT0,
+    REG_DISSENT_COUNT1,
+    REG_DISSENT_COUNT2,
+    REG_ROLLBACK_COUNT,
+    REG_RESYNC_COUNT,
+    REG_RETIRE_COUNT,
+    REG_CORRECTED_COUNT,
+    REG_UNCORRECTED_COUNT,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE
+  } uk_ls_reg_e;
+
+  // Counters in the order of their registers
+  localparam int unsigned NumCounters = 8;
+  typedef enum logic [2:0] {
+    COUNT_DISSENT0,
+    COUNT_DISSENT1,
+    COUNT_DISSENT2,
+    COUNT_ROLLBACK,
+    COUNT_RESYNC,
+    COUNT_RETIRE,
+    COUNT_CORRECTED,
+    COUNT_UNCORRECTED
+  } uk_ls_count_e;
+
+  localparam int unsigned NumIrqs = 9;
+  typedef enum logic [3:0] {
+    IRQ_STOP,
+    IRQ_DISSENT,
+    IRQ_ROLLBACK,
+    IRQ_RESYNC,
+    IRQ_RETIRE,
+    IRQ_MISMATCH,
+    IRQ_CORRECTED,
+    IRQ_UNCORRECTED,
+    IRQ_COMMIT
+  } uk_ls_irq_e;
+
+  localparam logic [NumIrqs-1:0] IrqEnableReset = NumIrqs'(1);  // stop
+
   // SECDED OVER THE STORED BEAT
   // Extended Hamming code: data bits take the positions 1..51 that are not powers of two
   // in order, check bit k covers the positions with bit k set, check bit 6 is the parity
@@ -270,17 +380,17 @@ package uk_ls_pkg;
   endfunction
 
   function automatic logic [HammingChecks-1:0] data_position(input int unsigned index);
+    logic [HammingChecks-1:0] found;
     int unsigned data_index;
-    int unsigned found;
     data_index = 0;
-    found = 0;
+    found = '0;
     for (int unsigned position = 1; position <= CodeWidth - 1; position++) begin
       if ((position & (position - 1)) != 0) begin
-        if (data_index == index) found = position;
+        if (data_index == index) found = HammingChecks'(position);
         data_index++;
       end
     end
-    return HammingChecks'(found);
+    return found;
   endfunction
 
   function automatic logic [CheckWidth-1:0] secded_encode(input uk_ls_stored_beat_t beat);
@@ -317,10 +427,6 @@ package uk_ls_pkg;
       end
     end
     return result;
-  endfunction
-
-  function automatic uk_ls_stored_beat_t strip_marker(input uk_ls_beat_t beat);
-    return '{user: beat.user, dest: beat.dest, last: beat.last, data: beat.data};
   endfunction
 
 endpackage
