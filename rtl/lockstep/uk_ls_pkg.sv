@@ -1,6 +1,9 @@
 // Widths, beat, command, configuration and unit interface types of the lockstep controller.
 package uk_ls_pkg;
 
+  // Each unit uses only some of the package items.
+  /* verilator lint_off UNUSEDPARAM */
+
   // SIZES
   localparam int unsigned NumReplicas = 3;
   localparam int unsigned ReplicaWidth = 2;  // replica number 0..2
@@ -428,5 +431,7 @@ package uk_ls_pkg;
     end
     return result;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
