@@ -353,7 +353,8 @@ module uk_ls_csr
 
   always_comb begin
     for (int replica = 0; replica < NumReplicas; replica++) begin
-      count_increment[int'(COUNT_DISSENT0)+replica] = 2'(dissent && vote_all_event_i.leave[replica]);
+      count_increment[int'(COUNT_DISSENT0)+replica] =
+          2'(dissent && vote_all_event_i.leave[replica]);
     end
     count_increment[COUNT_ROLLBACK] =
         2'(recovery_csr_event_i.rollback || recovery_csr_event_i.realign);
