@@ -1,6 +1,6 @@
-==================================
-Lockstep controller: architecture
-==================================
+================================
+Lockstep controller architecture
+================================
 
 ``uk_lockstep`` sits behind the three replicas of a triplicated partition. It compares
 their output streams beat by beat, forwards each beat that at least two in-sync replicas

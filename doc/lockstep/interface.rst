@@ -96,7 +96,8 @@ agreed beat to the egress, and takes the heads that were voted out of their FIFO
 three replicas in step and the sink ready it takes one beat per cycle. A leading replica
 is held back by ``tready``, so the replicas can run up to 32 beats apart at full rate.
 
-An agreed beat is released at once: it may appear on the egress before its epoch commits.
+An agreed beat is released at once, so it may appear on the egress before its epoch
+commits.
 The beats of the epoch stay in the block's epoch buffer of 1,024 beats until the epoch
 commits, because a rollback compares the re-execution against them. The buffer stalls the
 vote while it is full, which happens only when the sink holds ``tready`` low.
@@ -111,8 +112,8 @@ Egress
 
 The egress sends the agreed beats in order, each with the fields it had at the ingress,
 except that ``tuser[6]`` is the error flag. Markers are not sent. No beat is sent twice
-and none is skipped. The egress follows AXI4-Stream: a valid beat stays on the port
-unchanged until it is taken.
+and none is skipped. As AXI4-Stream requires, a valid beat stays on the port unchanged
+until it is taken.
 
 Targets, measured by the tests:
 
@@ -125,8 +126,7 @@ Targets, measured by the tests:
 Voting
 ======
 
-The controller is voting while it is in the run or align state and no resync is under
-way. In each cycle of voting in which the buffer has room, it classifies the heads when at
+The controller is voting while it is in the run or align state. In each cycle of voting in which the buffer has room, it classifies the heads when at
 least one in-sync replica has a head and every in-sync replica that has none has timed out
 (Timers). It classifies only the heads of in-sync replicas. Heads of replicas out of sync
 are discarded.
@@ -174,15 +174,16 @@ Rollback and replay
 
 A split rolls every live replica back to the last committed checkpoint. The block
 discards the uncommitted part of the epoch from its buffer, but keeps the count of that
-epoch's beats that were already released (the release count). When every live replica has
+epoch's beats that were already released (the release count). The egress goes on sending
+the beats that were released before the split. When every live replica has
 completed its handshake (Replica handshake), voting resumes with all of them in sync.
 
 The re-execution is voted as usual. Each agreed beat at an offset below the release count
 is compared with the buffered beat at that offset, and is dropped when they are equal. From
 the release count on, agreed beats are released as usual, so the egress stream continues
-exactly after the last beat it already carried. A difference is a replay mismatch: the
-re-execution disagrees with output that has left the block, which the block cannot repair.
-It stops and records the epoch and offset in ``MISMATCH_RECORD``. An agreed marker at an
+exactly after the last beat it already carried. A difference is a replay mismatch. The
+re-execution then disagrees with output that has left the block, which the block cannot
+repair, so the controller stops and records the epoch and offset in ``MISMATCH_RECORD``. An agreed marker at an
 offset below the release count is also a mismatch. A beat whose buffered copy has an
 uncorrectable memory error is dropped without a compare and the error is recorded.
 
@@ -257,8 +258,8 @@ Readmit
 -------
 
 Writing a replica's bit in ``COMMAND`` readmits it when it is retired in the cycle the
-command arrives, and is ignored otherwise. A readmitted replica is pending: it is not live,
-not voted and not rolled back. At the next commit it is resynchronized with the other out
+command arrives, and is ignored otherwise. A readmitted replica is pending. It is not live,
+not voted and not rolled back, and its ingress discards. At the next commit it is resynchronized with the other out
 of sync members, and it becomes live and in sync with a score of zero when its resync
 completes. A resync that fails retires it again.
 
@@ -308,7 +309,7 @@ After reset no replica is in sync with the buffer. Each ingress drops beats up t
 first marker, with ``tready`` high, and keeps that marker as its first head. The
 controller votes the first markers of the live replicas as above. An agreement is the
 first commit, and from it voting and release start. A replica whose marker dissented, or
-which timed out, is resynchronized from that commit. A split aligns again: every live
+which timed out, is resynchronized from that commit. A split aligns again. Every live
 replica's FIFO is emptied and each ingress drops beats up to its next marker. Alignments
 after a split count as rollbacks against ``ROLLBACK_LIMIT``. Nothing is released before
 the first commit, so a reset of the block alone never joins part of a packet to the
@@ -359,8 +360,8 @@ Where requests meet
 ================================================================================= ===================================================================================================================================================================================
 case                                                                              outcome
 ================================================================================= ===================================================================================================================================================================================
-a commit and a split of the next beat reach the controller in one cycle           the commit is taken first, so the rollback restores the checkpoint just committed, and the rollback count starts from zero
-an agreed marker and a replay mismatch of the beat before it                      the mismatch wins: the epoch does not commit and the controller stops
+a split at the first beat after a marker, while that commit is being taken        the commit is taken first, so the rollback restores the checkpoint just committed and the rollback count starts from zero
+an agreed marker and a replay mismatch of the beat before it                      the mismatch wins, so the epoch does not commit and the controller stops
 a split during a replay                                                           another rollback, counted, the release count kept
 a replay mismatch while a rollback or resync handshake is under way               the handshakes end, then the controller stops
 a marker and a skew expiry in one cycle                                           the marker is voted without the timed-out replica, which leaves sync and is resynchronized at this commit
@@ -374,7 +375,7 @@ a readmit written during a handshake                                            
 a readmit arriving in the cycle in which that replica is retired                  ignored, because the replica was live when it arrived
 a restart written during a handshake                                              refused, because the controller is never stopped while a handshake is under way
 a readmit and a restart in one write                                              readmit first, then the restart resynchronizes it
-a readmit that arrives within 4 cycles of an agreed marker                        order free: the replica is resynchronized at that commit or at the next one
+a readmit that completes within 4 cycles of the vote of a marker                  order free, the replica is resynchronized at that commit or at the next one
 a reset in mid-epoch                                                              see Reset
 a configuration commit while voting                                               the new limits apply from the next cycle, a timer already past a lowered limit times out at once, and an epoch already longer than a lowered epoch limit overflows at its next beat
 a clearing read or a write-one-to-clear in the cycle of an event                  the event is kept (register note)

@@ -17,7 +17,7 @@ phase, except from the assertion of reset up to the 3rd rising edge after its re
 registered in every cycle in which ``PSEL`` is high, so an access phase returns the state
 sampled at the edge that begins it, which is the edge that ends the setup phase. A write
 takes effect in the edge that ends its access phase, and a command or commit reaches the
-controller in the cycle after that edge. Write data is masked by ``PSTRB``: a bit whose
+controller in the cycle after that edge. Write data is masked by ``PSTRB``. A bit whose
 strobe is low keeps its value, and an action bit (commit, readmit, restart, a one that
 clears) whose strobe is low does nothing. Write-only registers read as 0, and bits that
 are not listed read as 0 and ignore writes.
