@@ -139,8 +139,10 @@ the epoch, and ``beat.data[15:0]`` is the checkpoint number. Beats discarded, sp
 left out by a dissent are never sent here. ``epoch_vote_room`` is a flop. The vote
 classifies only in a cycle with room high, and the epoch unit holds room low early enough
 that every beat classified with room high finds a free slot, counting the beats of the two
-cycles in flight. The epoch limit is applied in the vote, so the epoch unit never sees more
-than ``MaxEpochBeats`` beats between two commits.
+cycles in flight. Room must be high whenever the buffer can take the beats in flight and
+one more, so an epoch at the epoch limit (1,020 beats) can still vote its marker once the
+sink has taken every committed beat. The epoch limit is applied in the vote, so the epoch
+unit never sees more than ``MaxEpochBeats`` beats between two commits.
 
 Vote events and in-sync set
 ---------------------------
@@ -225,6 +227,32 @@ flops, changed only by a configuration commit. ``csr_recovery_command``
 restart, raised in the cycle after the write. ``recovery_csr_status``
 (``uk_ls_recovery_status_t``) and ``recovery_csr_event`` (``uk_ls_recovery_event_t``,
 pulses) feed the status, counters, records and interrupts.
+
+Recovery sequences
+==================
+
+The recovery unit reacts to a vote event or an epoch event in the cycle it arrives (c2 or
+c3 of the beat) and drives its outputs from the next edge.
+
+- Rollback. On a split below the rollback limit it raises the epoch unit's ``rollback``,
+  raises the request of every live replica with the last committed checkpoint, and sets
+  their ingress to discard. A replica whose acknowledge is seen high gets request low and
+  hold, and one whose acknowledge is then seen low gets run. When every live replica is in
+  run or retired, it pulses ``resume`` with ``sync`` and ``restart`` set to the live set.
+  Before the first commit a split instead sets discard for one cycle, then align, and
+  resumes with the live set.
+- Resync. On a commit whose vote event has ``targets``, it raises the targets' requests
+  with the committed checkpoint and a source, runs the same ingress sequence on them and
+  leaves the in-sync replicas in run, where back-pressure holds them. When every target
+  has completed or been retired, it pulses ``resume`` with the in-sync set and the
+  completed targets, and ``restart`` set to those targets.
+- Leaving sync. On a vote event with ``leave`` set it sets those replicas' ingress to
+  discard. The vote has already dropped them from its in-sync set.
+- Stop. Enable falls, every ingress goes to hold, and no request is raised. A restart
+  leaves through the rollback sequence.
+
+The rollback and resync sequences are the ones checked in the protocol model of the
+protocol note. Where the two notes differ, the interface note decides.
 
 Unit ports
 ==========

@@ -103,8 +103,8 @@ commits, because a rollback compares the re-execution against them. The buffer s
 vote while it is full, which happens only when the sink holds ``tready`` low.
 
 An agreed marker commits the epoch. The checkpoint number in the marker becomes the last
-committed checkpoint (the ``EPOCH`` register), the consecutive rollback count returns to
-zero, and every member that is not in sync is resynchronized from an in-sync replica
+committed checkpoint (the ``EPOCH`` register), the consecutive rollback count and the
+release count return to zero, and every member that is not in sync is resynchronized from an in-sync replica
 before the first beat of the next epoch is voted.
 
 Egress
