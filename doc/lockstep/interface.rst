@@ -357,30 +357,33 @@ released, and the egress stream goes on from the first commit after the reset.
 Where requests meet
 ===================
 
-================================================================================= ===================================================================================================================================================================================
-case                                                                              outcome
-================================================================================= ===================================================================================================================================================================================
-a split at the first beat after a marker, while that commit is being taken        the commit is taken first, so the rollback restores the checkpoint just committed and the rollback count starts from zero
-an agreed marker and a replay mismatch of the beat before it                      the mismatch wins, so the epoch does not commit and the controller stops
-a split during a replay                                                           another rollback, counted, the release count kept
-a replay mismatch while a rollback or resync handshake is under way               the handshakes end, then the controller stops
-a marker and a skew expiry in one cycle                                           the marker is voted without the timed-out replica, which leaves sync and is resynchronized at this commit
-a marker agreed with a dissent that brings the dissenter's score to the threshold the replica is retired, not resynchronized
-an acknowledge timeout in the cycle of the acknowledge                            the acknowledge is taken
-a replica lowers acknowledge and presents its first beat in the same cycle        the beat waits on ``tready``, which rises in the next cycle
-a beat accepted in the cycle before a request rises                               dropped with the FIFO
-a second fault during a rollback (an acknowledge timeout)                         that replica is retired, the others complete, then voting resumes or the controller stops for too few live replicas
-a second fault during a resync (the source stalls)                                the target times out and is tried once from the other in-sync replica
-a readmit written during a handshake                                              the replica becomes pending and is resynchronized at the next commit, not in the handshake under way
-a readmit arriving in the cycle in which that replica is retired                  ignored, because the replica was live when it arrived
-a restart written during a handshake                                              refused, because the controller is never stopped while a handshake is under way
-a readmit and a restart in one write                                              readmit first, then the restart resynchronizes it
-a readmit that completes within 4 cycles of the vote of a marker                  order free, the replica is resynchronized at that commit or at the next one
-a reset in mid-epoch                                                              see Reset
-a configuration commit while voting                                               the new limits apply from the next cycle, a timer already past a lowered limit times out at once, and an epoch already longer than a lowered epoch limit overflows at its next beat
-a clearing read or a write-one-to-clear in the cycle of an event                  the event is kept (register note)
-memory errors found by the egress and by a replay read in one cycle               both counted, the record holds the replay read's
-================================================================================= ===================================================================================================================================================================================
+===================================================================================================== ===================================================================================================================================================================================
+case                                                                                                  outcome
+===================================================================================================== ===================================================================================================================================================================================
+a split at the first beat after a marker, while that commit is being taken                            the commit is taken first, so the rollback restores the checkpoint just committed and the rollback count starts from zero
+an agreed marker and a replay mismatch of the beat before it                                          the mismatch wins, so the epoch does not commit and the controller stops
+a split during a replay                                                                               another rollback, counted, the release count kept
+a replay mismatch while a rollback or resync handshake is under way                                   the handshakes end, then the controller stops
+a marker and a skew expiry in one cycle                                                               the marker is voted without the timed-out replica, which leaves sync and is resynchronized at this commit
+a marker agreed with a dissent that brings the dissenter's score to the threshold                     the replica is retired, not resynchronized
+an acknowledge timeout in the cycle of the acknowledge                                                the acknowledge is taken
+a replica lowers acknowledge and presents its first beat in the same cycle                            the beat waits on ``tready``, which rises in the next cycle
+a beat accepted in the cycle before a request rises                                                   dropped with the FIFO
+a second fault during a rollback (an acknowledge timeout)                                             that replica is retired, the others complete, then voting resumes or the controller stops for too few live replicas
+a second fault during a resync (the source stalls)                                                    the target times out and is tried once from the other in-sync replica
+a readmit written during a handshake                                                                  the replica becomes pending and is resynchronized at the next commit, not in the handshake under way
+a readmit arriving in the cycle in which that replica is retired                                      ignored, because the replica was live when it arrived
+a restart written during a handshake                                                                  refused, because the controller is never stopped while a handshake is under way
+a readmit and a restart in one write                                                                  readmit first, then the restart resynchronizes it
+a readmit that completes within 4 cycles of the vote of a marker                                      order free, the replica is resynchronized at that commit or at the next one
+a reset in mid-epoch                                                                                  see Reset
+a configuration commit while voting                                                                   the new limits apply from the next cycle, a timer already past a lowered limit times out at once, and an epoch already longer than a lowered epoch limit overflows at its next beat
+a configuration commit of ``SINGLE_ENABLE`` within one cycle of a retire that leaves one live replica order free, the controller stops or goes on alone
+a vote with a framing error, a timed-out replica and one good head                                    a split, because the two heads present differ
+a dissent and an overflow at the same beat                                                            the overflow split, and no replica leaves sync
+a clearing read or a write-one-to-clear in the cycle of an event                                      the event is kept (register note)
+memory errors found by the egress and by a replay read in one cycle                                   both counted, the record holds the replay read's
+===================================================================================================== ===================================================================================================================================================================================
 
 Progress bound
 ==============
