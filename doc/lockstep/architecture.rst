@@ -156,7 +156,7 @@ sync after it. The recovery unit resynchronizes these, less any that the same vo
 ``vote_all_sync`` is the in-sync set from flops, updated in the same edge as the event.
 
 The vote classifies in a cycle where ``recovery_vote_control.enable`` and room are high
-and either every in-sync replica has a head or a missing one has timed out. The outcome
+and at least one in-sync replica has a head and every one without a head has timed out. The outcome
 table is in the interface note (Voting). After a split or a commit with ``targets`` set
 the vote waits. It leaves the wait in the cycle ``resume`` is high, loading ``sync`` into
 the in-sync set, clearing the offset and starting the restart timer of every replica in
@@ -185,13 +185,13 @@ Epoch to recovery and registers
 -------------------------------
 
 ``epoch_all_event`` (``uk_ls_epoch_event_t``) holds pulses. ``commit`` follows an agreed
-marker (c3) with its checkpoint number. ``mismatch`` is set in c4 of the mismatching beat
-with its offset, and from the compare in c3 the epoch unit halts, drops every beat from
+marker (c3) with its checkpoint number. ``mismatch`` is set in the cycle after the compare
+(c4 of a beat, c3 of a marker) with the offset, and from the compare the epoch unit halts, drops every beat from
 the vote and releases nothing until a rollback or realign. A marker whose c2 is the c3 of a
 mismatching beat therefore does not commit, so commit and mismatch never come in one
 cycle. The recovery unit takes commits from this event, not from the vote event. An agreed
-marker at an offset below the release count is a replay mismatch, because the released
-stream had more beats in that epoch. ``memory`` reports the SECDED result of a replay read
+marker at an offset below the release count is a replay mismatch, found in its c2 without a
+read, because the released stream had more beats in that epoch. It does not commit either. ``memory`` reports the SECDED result of a replay read
 with its slot. ``epoch_csr_status`` (``uk_ls_epoch_status_t``) shows replay, halt and the
 release count.
 
