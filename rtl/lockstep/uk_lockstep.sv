@@ -67,6 +67,7 @@ module uk_lockstep
   uk_ls_ingress_mode_e    [   NumReplicas-1:0] recovery_ingress_mode;
   uk_ls_head_t            [   NumReplicas-1:0] ingress_vote_head;
   logic                   [   NumReplicas-1:0] vote_ingress_pop;
+  logic                   [   NumReplicas-1:0] vote_ingress_seek;
   logic                                        epoch_vote_room;
   uk_ls_vote_beat_t                            vote_epoch_beat;
   uk_ls_vote_event_t                           vote_all_event;
@@ -99,22 +100,25 @@ module uk_lockstep
         .replica_ls_tuser_i     (replica_ls_tuser_i[replica]),
         .recovery_ingress_mode_i(recovery_ingress_mode[replica]),
         .vote_ingress_pop_i     (vote_ingress_pop[replica]),
+        .vote_ingress_seek_i    (vote_ingress_seek[replica]),
         .ingress_vote_head_o    (ingress_vote_head[replica])
     );
   end
 
   // VOTE
   uk_ls_vote u_vote (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_sync_n),
-      .csr_all_cfg_i          (csr_all_cfg),
-      .ingress_vote_head_i    (ingress_vote_head),
-      .vote_ingress_pop_o     (vote_ingress_pop),
-      .epoch_vote_room_i      (epoch_vote_room),
-      .recovery_vote_control_i(recovery_vote_control),
-      .vote_epoch_beat_o      (vote_epoch_beat),
-      .vote_all_event_o       (vote_all_event),
-      .vote_all_sync_o        (vote_all_sync)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_sync_n),
+      .csr_all_cfg_i           (csr_all_cfg),
+      .ingress_vote_head_i     (ingress_vote_head),
+      .vote_ingress_pop_o      (vote_ingress_pop),
+      .vote_ingress_seek_o     (vote_ingress_seek),
+      .epoch_vote_room_i       (epoch_vote_room),
+      .recovery_vote_control_i (recovery_vote_control),
+      .recovery_epoch_command_i(recovery_epoch_command),
+      .vote_epoch_beat_o       (vote_epoch_beat),
+      .vote_all_event_o        (vote_all_event),
+      .vote_all_sync_o         (vote_all_sync)
   );
 
   // EPOCH BUFFER

@@ -7,10 +7,10 @@ module uk_ls_fifo #(
     input logic clk_i,
     input logic rst_ni,
 
-    input logic             flush_i,  // empties the FIFO, a push in the same cycle is lost
+    input logic             flush_i,      // empties the FIFO, a push in the same cycle is lost
     input logic             push_i,
     input logic [Width-1:0] push_data_i,
-    input logic             pop_i,    // taken only with a valid head
+    input logic             pop_i,        // taken only with a valid head
 
     output logic                  head_valid_o,
     output logic [     Width-1:0] head_data_o,
@@ -25,7 +25,7 @@ module uk_ls_fifo #(
   // STATE
   logic                  head_valid_q;
   logic [     Width-1:0] head_data_q;
-  logic [     Width-1:0] body_q       [BodyDepth];
+  logic [     Width-1:0] body_q         [BodyDepth];
   logic [IndexWidth-1:0] read_index_q;
   logic [IndexWidth-1:0] write_index_q;
   logic [CountWidth-1:0] count_q;

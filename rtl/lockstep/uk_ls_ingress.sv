@@ -41,16 +41,16 @@ module uk_ls_ingress
   assign seeking      = align_mode && !aligned_q;
 
   // FIFO
-  logic                      fifo_push;
-  entry_t                    fifo_push_entry;
-  logic                      fifo_pop;
-  logic                      fifo_head_valid;
-  entry_t                    fifo_head_entry;
+  logic                        fifo_push;
+  entry_t                      fifo_push_entry;
+  logic                        fifo_pop;
+  logic                        fifo_head_valid;
+  entry_t                      fifo_head_entry;
   // The ingress needs only the full flag of the count.
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [FifoCountWidth-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      fifo_full;
+  logic                        fifo_full;
 
   uk_ls_fifo #(
       .Width     (EntryWidth),
@@ -78,10 +78,10 @@ module uk_ls_ingress
   assign accept = replica_ls_tvalid_i && ls_replica_tready_o;
 
   assign in_beat.marker = replica_ls_tuser_i[MarkerBit];
-  assign in_beat.user   = replica_ls_tuser_i[PassUserWidth-1:0];
-  assign in_beat.dest   = replica_ls_tdest_i;
-  assign in_beat.last   = replica_ls_tlast_i;
-  assign in_beat.data   = replica_ls_tdata_i;
+  assign in_beat.user = replica_ls_tuser_i[PassUserWidth-1:0];
+  assign in_beat.dest = replica_ls_tdest_i;
+  assign in_beat.last = replica_ls_tlast_i;
+  assign in_beat.data = replica_ls_tdata_i;
 
   // While seeking with an empty FIFO the beats before the first marker are dropped. With
   // beats still queued behind a marker that the vote dropped as too old, every beat is
@@ -119,7 +119,7 @@ module uk_ls_ingress
   logic seek_drop;
   logic aligned_set;
 
-  assign seek_drop   = seeking && fifo_head_valid && !fifo_head_entry.beat.marker;
+  assign seek_drop = seeking && fifo_head_valid && !fifo_head_entry.beat.marker;
   assign aligned_set = seeking && (fifo_head_valid ? fifo_head_entry.beat.marker :
       (accept && in_beat.marker));
 
@@ -134,9 +134,9 @@ module uk_ls_ingress
   end
 
   // HEAD
-  assign ingress_vote_head_o.valid   = fifo_head_valid && !seeking;
+  assign ingress_vote_head_o.valid = fifo_head_valid && !seeking;
   assign ingress_vote_head_o.framing = fifo_head_entry.framing;
-  assign ingress_vote_head_o.beat    = fifo_head_entry.beat;
+  assign ingress_vote_head_o.beat = fifo_head_entry.beat;
 
   assign fifo_pop = (vote_ingress_pop_i && ingress_vote_head_o.valid) || seek_drop;
 

@@ -31,12 +31,12 @@ module uk_ls_vote
   localparam int unsigned HalfEpoch = 1 << (EpochWidth - 1);
 
   // STATE
-  logic [NumReplicas-1:0]                 sync_q;
-  logic [NumReplicas-1:0]                 restart_q;  // next head timed by the restart timeout
+  logic [NumReplicas-1:0] sync_q;
+  logic [NumReplicas-1:0] restart_q;  // next head timed by the restart timeout
   logic [NumReplicas-1:0][TimerWidth-1:0] timer_q;
-  logic                                   waiting_q;  // after a split or a commit with targets
-  logic                                   synchronized_q;  // a marker agreed since alignment
-  logic [OffsetWidth-1:0]                 offset_q;
+  logic waiting_q;  // after a split or a commit with targets
+  logic synchronized_q;  // a marker agreed since alignment
+  logic [OffsetWidth-1:0] offset_q;
 
   uk_ls_vote_control_t control;
   uk_ls_head_t [NumReplicas-1:0] head;
@@ -68,7 +68,7 @@ module uk_ls_vote
   always_comb begin
     for (int replica = 0; replica < NumReplicas; replica++) begin
       logic [TimerWidth-1:0] limit;
-      logic [TimerWidth:0] count;
+      logic [  TimerWidth:0] count;
       limit = restart_q[replica] ? csr_all_cfg_i.restart_timeout :
           TimerWidth'(csr_all_cfg_i.skew_limit);
       if (limit == '0) begin
@@ -142,8 +142,8 @@ module uk_ls_vote
         end
         2'd2: begin
           if (equal_01 || equal_02 || equal_12) begin
-            agree = present;
-            leave = missing;
+            agree   = present;
+            leave   = missing;
             outcome = (missing != '0) ? OUTCOME_AGREED_DISSENT : OUTCOME_AGREED;
           end
         end
@@ -186,7 +186,7 @@ module uk_ls_vote
     end
   end
 
-  assign agreed = outcome inside {OUTCOME_AGREED, OUTCOME_AGREED_DISSENT, OUTCOME_SINGLE};
+  assign agreed     = outcome inside {OUTCOME_AGREED, OUTCOME_AGREED_DISSENT, OUTCOME_SINGLE};
   assign overflow   = agreed && !agreed_beat.marker && (offset_q >= csr_all_cfg_i.epoch_limit);
   assign commit     = agreed && agreed_beat.marker;
   assign write_beat = agreed && !agreed_beat.marker && !overflow;
@@ -209,8 +209,7 @@ module uk_ls_vote
       for (int other = 0; other < NumReplicas; other++) begin
         logic [EpochWidth-1:0] ahead;
         ahead = head[other].beat.data[EpochWidth-1:0] - head[replica].beat.data[EpochWidth-1:0];
-        if (present[replica] && present[other] && ahead != '0 &&
-            32'(ahead) < HalfEpoch) begin
+        if (present[replica] && present[other] && ahead != '0 && 32'(ahead) < HalfEpoch) begin
           older[replica] = 1'b1;
         end
       end
@@ -311,21 +310,21 @@ module uk_ls_vote
       beat_q  <= '0;
       event_q <= '0;
     end else begin
-      beat_q.valid <= classified && (write_beat || commit);
+      beat_q.valid  <= classified && (write_beat || commit);
       event_q.valid <= classified;
       if (classified) begin
-        beat_q.marker  <= agreed_beat.marker;
-        beat_q.beat    <= {agreed_beat.user, agreed_beat.dest, agreed_beat.last, agreed_beat.data};
+        beat_q.marker <= agreed_beat.marker;
+        beat_q.beat <= {agreed_beat.user, agreed_beat.dest, agreed_beat.last, agreed_beat.data};
         event_q.outcome <= overflow ? OUTCOME_SPLIT : outcome;
-        event_q.split   <= overflow ? SPLIT_OVERFLOW : split_reason;
+        event_q.split <= overflow ? SPLIT_OVERFLOW : split_reason;
         event_q.marker  <= agreed ? agreed_beat.marker :
             |(present & {head[2].beat.marker, head[1].beat.marker, head[0].beat.marker});
         event_q.targets <= commit ? (control.member & ~sync_next) : '0;
         event_q.present <= present;
-        event_q.leave   <= overflow ? '0 : leave;
-        event_q.reason  <= leave_reason;
-        event_q.offset  <= offset_q;
-        event_q.number  <= agreed_beat.data[EpochWidth-1:0];
+        event_q.leave <= overflow ? '0 : leave;
+        event_q.reason <= leave_reason;
+        event_q.offset <= offset_q;
+        event_q.number <= agreed_beat.data[EpochWidth-1:0];
       end
     end
   end
