@@ -107,6 +107,13 @@ valid head stays until it is popped. ``vote_ingress_pop`` is high in the cycle t
 takes the head, only with a valid head. After a pop the next beat, if the FIFO has one,
 is at the head in the next cycle. A head with ``framing`` set equals no other head.
 
+``vote_ingress_seek`` comes with the pop of a first marker that the vote drops because
+another replica's first marker names a later checkpoint (First markers below). An
+ingress in align mode is then unaligned again. It drops the queued beats from its head,
+one per cycle, until a marker is at the head, and shows no head meanwhile. Beats that
+arrive while it does so are pushed behind the queue, and with the queue empty it drops
+arriving beats up to the next marker as at the start of the alignment.
+
 Recovery to ingress
 -------------------
 
@@ -163,6 +170,18 @@ the in-sync set, clearing the offset and starting the restart timer of every rep
 ``restart``, and classifies again from the next cycle. The timers run only while enable
 is high and the vote is not waiting.
 
+First markers
+-------------
+
+From reset, and from a ``realign`` pulse, until it votes an agreed marker, the vote
+applies the protocol note's rule for first markers that are whole epochs apart. When a
+set of heads would split, every head present is a marker without a framing error, and
+their checkpoint numbers differ, the vote pops only the heads whose number is older than
+another one (modulo 2^16, within half the range) and raises ``vote_ingress_seek`` with
+them. The newest marker stays at its head. This is no classification, so it has no
+event, no split and no rollback. The dropped replicas stay in sync, and their next head
+is timed by the restart timeout, because it is an epoch away.
+
 Recovery to vote
 ----------------
 
@@ -177,7 +196,11 @@ Recovery to epoch
 
 ``recovery_epoch_command`` (``uk_ls_epoch_command_t``) holds pulses. ``rollback`` returns
 the write pointer to the commit pointer, keeps the release count and clears a halt.
-``realign`` does the same and clears the release count. The recovery unit raises either
+``realign`` clears the release count and moves both the commit and the write pointer to
+the release pointer, so the released beats of the abandoned epoch still drain and the
+new alignment writes after them. It also returns the vote to its first-marker rule. A
+replay compare in flight in the cycle of either pulse is discarded, because the read was
+issued before the pointer moved. The recovery unit raises either
 only while the vote waits or is disabled and after the last beat the vote sent has
 reached the epoch unit.
 
@@ -276,24 +299,27 @@ port                        dir type                     meaning                
 ``replica_ls_tuser_i``      in  ``[UserWidth-1:0]``      bit 6 marker, bits 5:0 user                         with tvalid
 ``recovery_ingress_mode_i`` in  ``uk_ls_ingress_mode_e`` mode                                                flop
 ``vote_ingress_pop_i``      in  logic                    head taken                                          same cycle as the head
+``vote_ingress_seek_i``     in  logic                    the popped marker was older, seek the next one      with the pop
 ``ingress_vote_head_o``     out ``uk_ls_head_t``         FIFO head                                           flop
 =========================== === ======================== =================================================== ======================
 
 uk_ls_vote
 ----------
 
-=========================== === ================================== ======================================== =====
-port                        dir type                               meaning                                  valid
-=========================== === ================================== ======================================== =====
-``csr_all_cfg_i``           in  ``uk_ls_cfg_t``                    skew limit, restart timeout, epoch limit flop
-``ingress_vote_head_i``     in  ``uk_ls_head_t [NumReplicas-1:0]`` FIFO heads                               flop
-``vote_ingress_pop_o``      out ``[NumReplicas-1:0]``              heads taken, combinational               c1
-``epoch_vote_room_i``       in  logic                              the buffer can take a beat               flop
-``recovery_vote_control_i`` in  ``uk_ls_vote_control_t``           enable, single, members, resume          flop
-``vote_epoch_beat_o``       out ``uk_ls_vote_beat_t``              agreed beat or marker                    c2
-``vote_all_event_o``        out ``uk_ls_vote_event_t``             outcome of each vote                     c2
-``vote_all_sync_o``         out ``[NumReplicas-1:0]``              in-sync set                              flop
-=========================== === ================================== ======================================== =====
+============================ === ================================== ============================================ =====
+port                         dir type                               meaning                                      valid
+============================ === ================================== ============================================ =====
+``csr_all_cfg_i``            in  ``uk_ls_cfg_t``                    skew limit, restart timeout, epoch limit     flop
+``ingress_vote_head_i``      in  ``uk_ls_head_t [NumReplicas-1:0]`` FIFO heads                                   flop
+``vote_ingress_pop_o``       out ``[NumReplicas-1:0]``              heads taken, combinational                   c1
+``vote_ingress_seek_o``      out ``[NumReplicas-1:0]``              marker heads dropped as older, seek again    c1
+``epoch_vote_room_i``        in  logic                              the buffer can take a beat                   flop
+``recovery_vote_control_i``  in  ``uk_ls_vote_control_t``           enable, single, members, resume              flop
+``recovery_epoch_command_i`` in  ``uk_ls_epoch_command_t``          realign, back to the first-marker rule       pulse
+``vote_epoch_beat_o``        out ``uk_ls_vote_beat_t``              agreed beat or marker                        c2
+``vote_all_event_o``         out ``uk_ls_vote_event_t``             outcome of each vote                         c2
+``vote_all_sync_o``          out ``[NumReplicas-1:0]``              in-sync set                                  flop
+============================ === ================================== ============================================ =====
 
 uk_ls_epoch
 -----------
