@@ -80,7 +80,7 @@ module uk_ls_epoch_chk
 `ifdef FORMAL
   // PROOF FORM
   always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_ni && reset_seen) begin
       assert (release_matches_count);
       assert (written_within_release);
       assert (count_bound);

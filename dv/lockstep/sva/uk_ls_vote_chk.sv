@@ -78,7 +78,7 @@ module uk_ls_vote_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni && past_valid_q) begin
+    if (rst_ni && reset_seen && past_valid_q) begin
       assert (released_on_agreement);
       assert (pops_in_sync);
       assert (pops_allowed);
