@@ -68,6 +68,10 @@ module uk_ls_epoch
       (reference.beat != compare_q.beat);
 
   // BEAT FROM THE VOTE
+  // The RAM request does not wait for the compare of the beat before, so the path from the
+  // macro output through the decode ends in flops. A beat written in the cycle of a
+  // mismatch lands in the free slot at the release pointer and is not released.
+  logic ram_take;
   logic take;
   logic take_marker;
   logic take_beat;
@@ -76,13 +80,14 @@ module uk_ls_epoch
   logic replay_read;
   logic write;
 
-  assign take            = vote_epoch_beat_i.valid && !halted_q && !beat_mismatch && !command;
-  assign take_marker     = take && vote_epoch_beat_i.marker;
-  assign take_beat       = take && !vote_epoch_beat_i.marker;
+  assign ram_take = vote_epoch_beat_i.valid && !vote_epoch_beat_i.marker && !halted_q && !command;
+  assign take = vote_epoch_beat_i.valid && !halted_q && !beat_mismatch && !command;
+  assign take_marker = take && vote_epoch_beat_i.marker;
+  assign take_beat = take && !vote_epoch_beat_i.marker;
   assign marker_mismatch = take_marker && replaying;
-  assign commit          = take_marker && !replaying;
-  assign replay_read     = take_beat && replaying;
-  assign write           = take_beat && !replaying;
+  assign commit = take_marker && !replaying;
+  assign replay_read = take_beat && replaying;
+  assign write = take_beat && !replaying;
 
   // RAM REQUEST
   logic [CheckWidth-1:0] check;
@@ -91,8 +96,8 @@ module uk_ls_epoch
 
   always_comb begin
     epoch_ram_request_o                               = '0;
-    epoch_ram_request_o.enable                        = take_beat;
-    epoch_ram_request_o.write                         = write;
+    epoch_ram_request_o.enable                        = ram_take;
+    epoch_ram_request_o.write                         = !replaying;
     epoch_ram_request_o.addr                          = write_ptr_q[BufferAddrWidth-1:0];
     epoch_ram_request_o.data[StoredWidth-1:0]         = vote_epoch_beat_i.beat;
     epoch_ram_request_o.data[StoredWidth+:CheckWidth] = check;

@@ -7,6 +7,7 @@ module uk_lockstep_chk
     input logic                                     clk_i,
     input logic                                     rst_sync_n,
     input uk_ls_ram_request_t                       epoch_ram_request,
+    input logic                [BufferPtrWidth-1:0] epoch_egress_release,
     input logic                [BufferPtrWidth-1:0] egress_epoch_sent,
     input uk_ls_memory_event_t                      egress_csr_memory,
     input logic                                     ls_sink_tvalid_o,
@@ -19,8 +20,8 @@ module uk_lockstep_chk
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RELEASED BEATS
-  // A RAM write on port A is a release, because replayed beats are only read. The beats
-  // wait here until the sink takes them, and a reset drops them with the buffer.
+  // A step of the release pointer releases the beat written on port A in the cycle before.
+  // The beats wait here until the sink takes them, and a reset drops them with the buffer.
   uk_ls_stored_beat_t released_q[$];
   uk_ls_stored_beat_t sent;
   logic [BufferAddrWidth-1:0] sent_slot;
@@ -28,6 +29,8 @@ module uk_lockstep_chk
   logic sent_uncorrected;
   logic sent_unreleased_q;
   logic sent_wrong_q;
+  uk_ls_stored_beat_t written_q;
+  logic [BufferPtrWidth-1:0] release_before_q;
 
   assign sent = {
     ls_sink_tuser_o[PassUserWidth-1:0], ls_sink_tdest_o, ls_sink_tlast_o, ls_sink_tdata_o
@@ -39,6 +42,7 @@ module uk_lockstep_chk
   always @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       released_q.delete();
+      release_before_q  <= '0;
       uncorrected_q     <= '0;
       sent_unreleased_q <= 1'b0;
       sent_wrong_q      <= 1'b0;
@@ -59,8 +63,12 @@ module uk_lockstep_chk
       if (egress_csr_memory.uncorrected) begin
         uncorrected_q[egress_csr_memory.slot] <= 1'b1;
       end
+      release_before_q <= epoch_egress_release;
+      if (epoch_egress_release != release_before_q) begin
+        released_q.push_back(written_q);
+      end
       if (epoch_ram_request.enable && epoch_ram_request.write) begin
-        released_q.push_back(epoch_ram_request.data[StoredWidth-1:0]);
+        written_q <= epoch_ram_request.data[StoredWidth-1:0];
         uncorrected_q[epoch_ram_request.addr] <= 1'b0;
       end
     end

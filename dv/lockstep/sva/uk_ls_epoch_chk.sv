@@ -44,15 +44,16 @@ module uk_ls_epoch_chk
   logic                      write_to_free_slot;
   logic                      halt_stops;
 
-  assign epoch_written          = write_ptr_q - commit_ptr_q;
-  assign unsent                 = release_ptr_q - egress_epoch_sent_i;
-  assign release_matches_count  = release_ptr_q == commit_ptr_q + BufferPtrWidth'(release_count_q);
+  assign epoch_written = write_ptr_q - commit_ptr_q;
+  assign unsent = release_ptr_q - egress_epoch_sent_i;
+  assign release_matches_count = release_ptr_q == commit_ptr_q + BufferPtrWidth'(release_count_q);
   assign written_within_release = epoch_written <= BufferPtrWidth'(release_count_q);
-  assign count_bound            = release_count_q <= OffsetWidth'(MaxEpochBeats);
-  assign sent_behind_release    = unsent <= BufferPtrWidth'(BufferDepth);
-  assign write_at_release       = !write || write_ptr_q == release_ptr_q;
-  assign write_to_free_slot     = !write || unsent < BufferPtrWidth'(BufferDepth);
-  assign halt_stops             = !halted_q || (!write && !commit);
+  assign count_bound = release_count_q <= OffsetWidth'(MaxEpochBeats);
+  assign sent_behind_release = unsent <= BufferPtrWidth'(BufferDepth);
+  assign write_at_release = !write || write_ptr_q == release_ptr_q;
+  assign write_to_free_slot = !(epoch_ram_request_o.enable && epoch_ram_request_o.write) ||
+      unsent < BufferPtrWidth'(BufferDepth);
+  assign halt_stops = !halted_q || (!write && !commit);
 
   // RELEASE STEP
   // The release pointer moves by one, and only for a beat written at the release pointer,
