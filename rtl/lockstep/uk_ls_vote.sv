@@ -240,7 +240,9 @@ module uk_ls_vote
 
   assign classified = classify && !drop_older;
   assign split      = outcome == OUTCOME_SPLIT || overflow;
-  assign sync_next  = in_sync & ~(classified && !overflow ? leave : '0);
+  // The member set is not folded into the in-sync set, because the control flop may still
+  // hold no members in the first cycles after reset.
+  assign sync_next  = sync_q & ~(classified && !overflow ? leave : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
