@@ -240,9 +240,19 @@ module uk_ls_vote
 
   assign classified = classify && !drop_older;
   assign split      = outcome == OUTCOME_SPLIT || overflow;
-  // The member set is not folded into the in-sync set, because the control flop may still
-  // hold no members in the first cycles after reset.
-  assign sync_next  = sync_q & ~(classified && !overflow ? leave : '0);
+  // Replicas that leave the member set leave the in-sync set too, but only once the control
+  // flop has been enabled, because it may hold no members in the first cycles after reset.
+  logic control_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_seen_q <= 1'b0;
+    end else if (control.enable) begin
+      control_seen_q <= 1'b1;
+    end
+  end
+
+  assign sync_next = (control_seen_q ? in_sync : sync_q) & ~(classified && !overflow ? leave : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
