@@ -1,0 +1,224 @@
+=================================
+Lockstep controller: protocol model
+=================================
+
+The rollback, resync and replay rules of ``uk_lockstep`` were model-checked in Murphi with
+rumur before the RTL of ``uk_ls_recovery`` and ``uk_ls_epoch`` was written. The message
+model (``dv/protocol/uk_ls_protocol.m``) follows three replicas with a deterministic beat
+stream, the beat each replica offers at its ingress, the ingress FIFOs, the voter, the
+epoch buffer pointers and the four-phase handshake of each replica. ``make model`` runs it
+with ``dv/protocol/run_models.sh``, beside the models of the fabric, outside CI.
+
+The rules below are the ones the model passes with. The RTL must implement every one.
+A rule that the plan did not give and that a counterexample forced is marked as a fix, and
+one that we had to choose without a counterexample is marked as a decision.
+
+Recovery controller
+===================
+
+The controller is in one of five states.
+
+.. csv-table::
+   :header: state, voting, ingress of a live in-sync replica, left when
+
+   ``START``, first markers only, seeks its first marker, "two markers agree (first commit)"
+   ``RUN``, yes, accepts into the FIFO, "a split, a stop condition"
+   ``ROLLBACK``, no, see the handshake, "every handshake is idle again"
+   ``RESYNC``, no (the in-sync replicas are held by back-pressure), accepts, "every handshake is idle again"
+   ``STOPPED``, no, holds ``tready`` low, "a restart once every handshake is idle"
+
+Each ingress works in one of four modes, chosen in this order of priority:
+
+#. ``HOLD`` in ``STOPPED``.
+#. ``DISCARD`` while the replica's handshake is ``REQUEST`` or ``CANCEL``.
+#. ``HOLD`` while its handshake is ``RELEASE``.
+#. ``DISCARD`` while the replica is retired or out of sync.
+#. ``SEEK`` until the replica's first marker after reset, after a restart before the first
+   commit, or after a split before the first commit.
+#. ``ACCEPT`` otherwise.
+
+``SEEK`` drops beats and keeps the first marker, which becomes the head of the FIFO and
+ends the seek. A beat that enters a FIFO stops the skew timer of that replica.
+
+Handshake per replica
+=====================
+
+The request of a replica is high exactly in ``REQUEST``. The controller keeps the
+command, the epoch and, for a resync, the source stable from the rise of the request to
+the end of ``CANCEL`` or ``RELEASE``.
+
+.. csv-table::
+   :header: handshake, request, left on, to
+   :widths: 12, 10, 50, 12
+
+   ``IDLE``, low, "rollback, resync or restart of this replica (the FIFO is flushed in the same cycle)", ``REQUEST``
+   ``REQUEST``, high, acknowledge seen high, ``RELEASE``
+   ``REQUEST``, high, "acknowledge timeout, stop (acknowledge still low in that cycle)", ``CANCEL``
+   ``RELEASE``, low, acknowledge seen low (the handshake is complete), ``IDLE``
+   ``CANCEL``, low, "acknowledge low for the cancel guard time, then either re-raised for a resync retry or dropped", ``REQUEST`` or ``IDLE``
+
+* An acknowledge seen in the same cycle as a timeout or a stop wins: the handshake goes to
+  ``RELEASE`` and completes as usual (decision).
+* ``CANCEL`` is a fix. A replica may raise acknowledge in the cycle after the controller has
+  dropped the request, because it saw the request high in the cycle before. Without
+  ``CANCEL`` the controller sees an acknowledge with no request (counterexample LS-1). In
+  ``CANCEL`` an acknowledge that rises is accepted, its fall is awaited, and the controller
+  raises no new request to that replica until the acknowledge has been low for the guard
+  time. The guard time is the replica's response latency to a falling request, and the
+  interface must state it.
+* A completed handshake puts the replica in sync. A completed resync also makes it live
+  and clears its readmit mark. Its ingress accepts again from the next cycle, so beats of
+  the restored replica wait in its FIFO until voting resumes.
+* A resync retry drops the request and raises it again with the other source after
+  ``CANCEL`` (decision). The source is never changed under a high request.
+
+Commit, rollback and replay
+===========================
+
+The epoch unit keeps the write count (write pointer minus commit pointer) and the release
+count of the current epoch.
+
+* An agreed beat at a write count below the release count is compared with the buffered
+  beat at that offset. Equal, the write count rises and nothing is released. Different,
+  the controller stops (replay mismatch).
+* An agreed beat at a write count equal to the release count is written and released, and
+  both counts rise.
+* An agreed marker commits: the commit pointer moves to the write pointer, both counts
+  return to zero, the rollback count returns to zero, and every live in-sync replica's
+  dissent count falls by one. The model checks that at each commit every beat of the epoch
+  has been released once.
+* A rollback returns the write count to zero and keeps the release count and the buffer.
+  It requests every live replica, out-of-sync ones included, with the last committed
+  epoch, and every live replica is in sync when its handshake completes (decision).
+* When every rollback handshake is idle, the controller resyncs every readmitted replica
+  from a restored in-sync source before voting resumes (fix, LS-3). Only then is the
+  count of live replicas checked (fix, LS-4).
+* At a commit, every live out-of-sync replica and every readmitted replica is resynced
+  from the lowest-numbered in-sync replica (decision), with the epoch just committed. A
+  timeout retries once from the other in-sync replica, if there is one, and a second
+  timeout retires the target.
+* Consecutive rollbacks are counted from the last commit or restart. A split with the
+  count at the rollback limit stops the controller instead of rolling back (decision). A
+  restart clears the count.
+
+Voting
+======
+
+The voter follows the table of the architecture, with the in-sync set of live replicas
+and the skew-timeout flags:
+
+* With three in sync and a lone head whose two peers timed out, the lone replica leaves
+  sync, its head is discarded, and the timeout flags of the other two are cleared.
+* A replica that leaves sync has its FIFO flushed, its dissent count raised, and is
+  retired when the count reaches the retire threshold, in the same vote.
+* After a retire, fewer than two live replicas stop the controller.
+
+First commit
+============
+
+After reset, and after a restart before any commit, every ingress seeks its first marker.
+
+* Markers carry the replica's epoch number, and the voter compares it as part of the
+  marker (fix, LS-2). Before the first commit a vote that does not agree, where two head
+  markers carry different epochs, drops the heads of the older epoch and those ingresses
+  seek their next marker. Without it, two live replicas that are one marker apart after a
+  lost, inserted or corrupted first marker never agree again, and every later vote splits.
+* A split between markers of one epoch pops the voted heads, and every live ingress seeks
+  its next marker. It counts as a rollback toward the rollback limit.
+* The first agreed marker sets the epoch number of the controller, which is the epoch
+  sent in every later command.
+
+Stop and restart
+================
+
+* A stop drops every request in ``REQUEST`` to ``CANCEL`` and lets ``RELEASE`` complete.
+* A restart waits until every handshake is idle, then rolls back every live replica. The
+  readmitted replicas follow as in a rollback.
+
+Checks
+======
+
+The model checks these properties. A message that a state does not expect (an
+acknowledge rising without a request, falling outside a handshake, a request seen by a
+replica after its handshake has ended, a FIFO overflow) is an error.
+
+.. csv-table::
+   :header: property, how
+
+   "every beat of the fault-free stream leaves exactly once and in order, until a stop", "each release is checked against the next beat of the stream, from the first commit; each commit checks that the whole epoch was released"
+   "nothing is released without agreement of two in-sync replicas", assertion at each release
+   "no beat sent before a replica's restore is voted", "beats in flight at a restore are marked, and a marked head at a vote is an error"
+   "one fault in three live replicas is masked", "with three live at start and one fault: no rollback, no stop, and only the faulty replica leaves sync or is retired"
+   "a split follows a fault", "every split follows a fault since the last rollback, or the timeout of a stalled replica"
+   "the controller stops only for two faults", "or for a stall that lasted through a rollback"
+   "a restart with two usable replicas does not stop again", "unless a new fault occurs"
+   "a resync target is not retired for a stalled source", "unless both sources were tried"
+   "no deadlock", rumur deadlock detection (a state with no successor is an error)
+   "every epoch commits or the controller stops", "rumur liveness: from every state a state is reachable in which every epoch has committed or the controller has stopped"
+
+The bound on an epoch is given in events: at most rollback-limit rollbacks between two
+commits, each ending when every handshake has completed or timed out, at most two tries
+of each resync, and one stop. The model is untimed, so the bound in cycles that follows
+from the registers (skew limit, restart timeout, acknowledge timeout, epoch limit) is not
+checked by it.
+
+Faults
+======
+
+Each run allows one fault at any point and one second fault, only while the controller is
+in ``ROLLBACK`` or ``RESYNC``. A fault is one of:
+
+* a corrupted beat or marker, which compares unequal to every other beat;
+* a lost beat or marker;
+* an inserted beat;
+* a stall, in which the replica sends nothing until it resumes by itself or is restored;
+* a replica that never raises acknowledge.
+
+A restore ends a stall. Software may readmit one retired replica and restart once.
+
+Counterexamples
+===============
+
+Each counterexample became a fix of the rules above and a directed test of the block's
+top-level testbench.
+
+.. csv-table::
+   :header: id, case, fix, test
+
+   LS-1, "A split rolls back replicas A and B with C retired. A restores and raises acknowledge, and B never acknowledges. B's timeout retires it, one live replica is left, and the stop drops A's request while A's acknowledge is rising. The controller then sees an acknowledge with no request.", "``CANCEL`` state: a dropped request waits for the replica to have seen it low and for acknowledge low, and accepts a late acknowledge", ``test_ls_stop_during_ack``
+   LS-2, "Two live replicas after reset. B offers an inserted beat before its first marker. The first vote splits, the FIFOs are flushed, and B's next marker is one epoch behind A's, so every later vote splits until the rollback limit.", "markers carry their epoch; before the first commit a split of two epochs drops the older heads; a split does not flush, it pops the heads and seeks", ``test_ls_start_marker_skew``
+   LS-3, "A retired, B stalled at a rollback and C readmitted, then stop and restart. C is resynced from B while B is still being rolled back, B's stall times the resync out with no other source, C is retired and the controller stops again.", "the readmitted replicas are resynced after the rollback completes, from a restored source", ``test_ls_restart_readmit``
+   LS-4, "Restart with A alone live and C readmitted. The rollback of A completes and the live-count check stops the controller before C's resync starts.", "the count of live replicas is checked when the controller returns to ``RUN`` and at a retire, never between the rollback and the resync of a restart", ``test_ls_restart_one_live``
+
+Sizes and runs
+==============
+
+Three replicas, epochs of two beats and two epochs after the first marker, ingress FIFOs
+of two beats, a rollback limit of one, a retire threshold of two, one fault anywhere, one
+second fault, one readmit and one restart. The runs were measured by ``make model``.
+
+.. csv-table::
+   :header: run, bounds and changes, expected, states, seconds
+
+   ``ls_three``, three live replicas at start, pass, "1,392,474", 53
+
+What the model leaves out
+=========================
+
+* The egress, its prefetch queue and back-pressure. A release is taken as sent.
+* The epoch limit and overflow, which need two replicas to agree on more beats than the
+  epoch has, packets, ``tlast`` and the framing errors, which are taken as a corrupted beat
+  or marker, and single-replica operation.
+* Time. A timeout is allowed only for a replica that cannot make progress (stalled, never
+  acknowledging, or at the end of the stream). A healthy replica is taken to stay within
+  the skew limit, the restart timeout and the acknowledge timeout, so LR-2 is not checked.
+* A replica that raises acknowledge and never drops it.
+* Two replicas that lose the same beat, or whose corrupted beats are equal. No voter can
+  see such a pair of faults.
+* A reset of the block while the replicas are in mid-stream. The model starts every
+  replica at its first marker.
+* The pipeline of ``uk_ls_epoch``. The replay compare reads the buffer one cycle ahead,
+  and a rollback moves the write pointer while that read is in flight. The model takes the
+  compare as atomic, so the RTL must discard a read that was issued before the pointer
+  moved.
+* The epoch register width. Epochs are positions in a stream of two epochs.
