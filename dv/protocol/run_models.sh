@@ -45,7 +45,33 @@ runs=(
   "pipe_no_uni_w|uk_ni_tx_pipe|BYPASS_UNI_W=false MAX_MULTICAST=0 MAX_PER_DEST=2|sequence number reused or skipped"
   "pipe_no_mirror_x|uk_ni_tx_pipe|BYPASS_MIRROR_X=false|multicast number equal to a member's last number"
   "pipe_no_mirror_w|uk_ni_tx_pipe|BYPASS_MIRROR_W=false|multicast number equal to a member's last number"
+  "ls_three|uk_ls_protocol|START_LIVE=3 MAX_READMIT=0 MAX_RESTART=0|pass"
+  "ls_two|uk_ls_protocol|START_LIVE=2 MAX_READMIT=0 MAX_RESTART=0|pass"
+  "ls_readmit|uk_ls_protocol|START_LIVE=2 EPOCHS=1 FAULT_LOST=false FAULT_INSERT=false|pass"
+  "ls_release3|uk_ls_protocol|START_LIVE=2 BEATS=3 EPOCHS=1 MAX_READMIT=0 MAX_RESTART=0|pass"
+  "ls_no_cancel|uk_ls_protocol|RULE_CANCEL=false START_LIVE=2 EPOCHS=1 FAULT_LOST=false FAULT_INSERT=false|request seen after the handshake ended"
+  "ls_no_start_align|uk_ls_protocol|RULE_START_ALIGN=false START_LIVE=2 MAX_READMIT=0 MAX_RESTART=0|split without a new fault"
+  "ls_no_restart_resync|uk_ls_protocol|RULE_RESTART_RESYNC=false START_LIVE=2 EPOCHS=1 FAULT_LOST=false FAULT_INSERT=false|restart stopped with two usable replicas"
+  "ls_no_flush|uk_ls_protocol|RULE_FLUSH_ON_REQUEST=false START_LIVE=2 MAX_READMIT=0 MAX_RESTART=0|beat sent before a restore was voted"
+  "ls_no_hold|uk_ls_protocol|RULE_HOLD_AFTER_ACK=false START_LIVE=2 MAX_READMIT=0 MAX_RESTART=0|split without a new fault"
+  "ls_no_resync_retry|uk_ls_protocol|RULE_RESYNC_RETRY=false START_LIVE=2 EPOCHS=1 FAULT_LOST=false FAULT_INSERT=false|replica retired for a stalled resync source"
+  "ls_no_lone_dissent|uk_ls_protocol|RULE_LONE_HEAD_DISSENT=false START_LIVE=3|invariant \"one fault in three replicas is masked\""
 )
+
+# MODEL_ONLY=ls_ runs only the runs whose name starts with it
+if [ -n "${MODEL_ONLY:-}" ]; then
+  selected=()
+  for entry in "${runs[@]}"; do
+    if [[ "$entry" == "$MODEL_ONLY"* ]]; then
+      selected+=("$entry")
+    fi
+  done
+  if [ "${#selected[@]}" = 0 ]; then
+    echo "FAIL: no run starts with $MODEL_ONLY" >&2
+    exit 1
+  fi
+  runs=("${selected[@]}")
+fi
 
 failures=0
 

@@ -6,6 +6,11 @@ const
   RETIRE_THRESHOLD: 2;
   MAX_FAULT: 1;         -- first fault, at any point
   MAX_SECOND: 1;        -- second fault, only during a rollback or resync
+  FAULT_CORRUPT: true;  -- fault kinds a run allows
+  FAULT_LOST: true;
+  FAULT_INSERT: true;
+  FAULT_STALL: true;
+  FAULT_MUTE: true;
   MAX_READMIT: 1;
   MAX_RESTART: 1;
   START_LIVE: 3;        -- 2 starts with replica 2 retired
@@ -16,6 +21,7 @@ const
   RULE_LONE_HEAD_DISSENT: true; -- with three in sync a lone head is the dissent
   RULE_RESTART_RESYNC: true;    -- a restart resyncs readmitted replicas
   RULE_START_ALIGN: true;       -- before the first commit an older marker is dropped
+  RULE_CANCEL: true;            -- a dropped request waits for the replica to see it low
 
   PERIOD: BEATS + 1;
   LAST: EPOCHS * (BEATS + 1);   -- position of the last marker
@@ -94,7 +100,8 @@ var
   started_three: boolean;
   fault_since_rollback: boolean;
   stall_timeout: boolean;                      -- a stall timed out since the last rollback
-  lost: array [replica_t] of array [position_t] of boolean;
+  lost_at: next_t;                             -- first lost beat, LAST + 1 for none
+  lost_by: replica_t;
   after_restart: boolean;
   usable_at_restart: 0..3;
 
@@ -209,6 +216,20 @@ begin
   return ACCEPT;
 end;
 
+-- HANDSHAKE END
+procedure cancel(r: replica_t; retry: boolean);
+begin
+  if RULE_CANCEL then
+    handshake[r] := CANCEL;
+    again[r] := retry;
+  elsif retry then
+    if RULE_FLUSH_ON_REQUEST then flush(r); end;
+  else
+    handshake[r] := IDLE;
+    tries[r] := 0;
+  end;
+end;
+
 -- STOP
 procedure stop();
 begin
@@ -218,8 +239,7 @@ begin
   mode := STOPPED;
   for r: replica_t do
     if handshake[r] = REQUEST then
-      handshake[r] := CANCEL;
-      again[r] := false;
+      cancel(r, false);
     end;
     timed_out[r] := false;
   end;
@@ -232,6 +252,7 @@ end;
 
 procedure retire(r: replica_t);
 begin
+  if handshake[r] = IDLE then next_position[r] := 0; end;
   live[r] := false;
   in_sync[r] := false;
   readmit[r] := false;
@@ -350,7 +371,8 @@ begin
   if !committed then
     for r: replica_t do
       if live[r] then
-        if fifo[r].count > 0 then reseek(r); end;
+        flush(r);
+        seek[r] := true;
         in_sync[r] := true;
         timed_out[r] := false;
       end;
@@ -529,7 +551,6 @@ begin
     ack_seen[r] := false;
     tries[r] := 0;
     faulty[r] := false;
-    for p: position_t do lost[r][p] := false; end;
   end;
   mode := START;
   committed := false;
@@ -546,13 +567,18 @@ begin
   after_restart := false;
   usable_at_restart := 0;
   fault_count := 0;
+  lost_at := LAST + 1;
+  lost_by := 0;
   started_three := START_LIVE = 3;
 end;
 
 -- REPLICA
 ruleset r: replica_t do
+  -- A retired replica is held at the stream start until it is readmitted, because its
+  -- beats are discarded anyway and its position would only multiply the states.
   rule "replica sends"
-    !restored[r] & !stalled[r] & !wire_valid[r] & next_position[r] <= LAST
+    !restored[r] & !stalled[r] & !wire_valid[r] & next_position[r] <= LAST &
+    (live[r] | readmit[r] | handshake[r] != IDLE)
   ==>
   begin
     wire_valid[r] := true;
@@ -690,17 +716,15 @@ ruleset r: replica_t do
       end;
       source[r] := other;
       tries[r] := 2;
-      handshake[r] := CANCEL;
-      again[r] := true;
+      cancel(r, true);
     else
       assert mute[r] | tries[r] = 2 |
         !(exists s: replica_t do s != r & s != source[r] & voting(s) end)
         "replica retired for a stalled resync source";
-      handshake[r] := CANCEL;
-      again[r] := false;
-      tries[r] := 0;
+      cancel(r, false);
       retire(r);
       check_live();
+      if handshake[r] = IDLE & mode != STOPPED then resume(); end;
     end;
   end;
 
@@ -720,6 +744,7 @@ ruleset r: replica_t do
       undefine command[r];
       undefine source[r];
       tries[r] := 0;
+      if !live[r] & !readmit[r] then next_position[r] := 0; end;
       if mode != STOPPED then resume(); end;
     end;
   end;
@@ -737,8 +762,10 @@ ruleset r: replica_t do
   end;
 end;
 
+-- A restart before the first commit only returns every ingress to its seek, and is left
+-- out, because the finite stream of the model can run out before the replicas realign.
 rule "software restarts"
-  mode = STOPPED & restart_left > 0 & !busy() & count_live() >= 1
+  mode = STOPPED & restart_left > 0 & !busy() & count_live() >= 1 & committed
 ==>
 var usable: 0..3;
 begin
@@ -753,32 +780,19 @@ begin
   after_restart := true;
   usable_at_restart := usable;
   write_count := 0;
-  if !committed then
-    for r: replica_t do
-      if live[r] | readmit[r] then
-        flush(r);
-        live[r] := true;
-        readmit[r] := false;
-        seek[r] := true;
-        in_sync[r] := true;
-      end;
+  for r: replica_t do
+    if live[r] then
+      in_sync[r] := true;
+      request(r, CMD_ROLLBACK, r);
     end;
-    mode := START;
-  else
-    for r: replica_t do
-      if live[r] then
-        in_sync[r] := true;
-        request(r, CMD_ROLLBACK, r);
-      end;
-    end;
-    mode := ROLLBACK;
   end;
+  mode := ROLLBACK;
 end;
 
 -- FAULTS
 ruleset r: replica_t do
   rule "fault: corrupted beat or marker"
-    can_fault() & wire_valid[r] & !wire[r].bad & (live[r] | readmit[r])
+    FAULT_CORRUPT & can_fault() & wire_valid[r] & !wire[r].bad & (live[r] | readmit[r])
   ==>
   begin
     wire[r].bad := true;
@@ -788,18 +802,21 @@ ruleset r: replica_t do
   -- Two replicas that lose the same beat agree on a wrong stream, which no voter can
   -- see, so that pair of faults is left out.
   rule "fault: lost beat"
-    can_fault() & wire_valid[r] & (live[r] | readmit[r]) &
-    !(exists o: replica_t do o != r & lost[o][wire[r].position] end)
+    FAULT_LOST & can_fault() & wire_valid[r] & (live[r] | readmit[r]) &
+    !(lost_at = wire[r].position & lost_by != r)
   ==>
   begin
-    lost[r][wire[r].position] := true;
+    if lost_at > LAST then
+      lost_at := wire[r].position;
+      lost_by := r;
+    end;
     wire_valid[r] := false;
     undefine wire[r];
     use_fault(r);
   end;
 
   rule "fault: inserted beat"
-    can_fault() & !wire_valid[r] & !restored[r] & (live[r] | readmit[r])
+    FAULT_INSERT & can_fault() & !wire_valid[r] & !restored[r] & (live[r] | readmit[r])
   ==>
   begin
     wire_valid[r] := true;
@@ -810,7 +827,7 @@ ruleset r: replica_t do
   end;
 
   rule "fault: stall"
-    can_fault() & !stalled[r] & (live[r] | readmit[r])
+    FAULT_STALL & can_fault() & !stalled[r] & (live[r] | readmit[r])
   ==>
   begin
     stalled[r] := true;
@@ -818,7 +835,7 @@ ruleset r: replica_t do
   end;
 
   rule "fault: no acknowledge"
-    can_fault() & !mute[r] & (live[r] | readmit[r])
+    FAULT_MUTE & can_fault() & !mute[r] & (live[r] | readmit[r])
   ==>
   begin
     mute[r] := true;
