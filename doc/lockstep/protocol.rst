@@ -1,6 +1,6 @@
-=================================
+===================================
 Lockstep controller: protocol model
-=================================
+===================================
 
 The rollback, resync and replay rules of ``uk_lockstep`` were model-checked in Murphi with
 rumur before the RTL of ``uk_ls_recovery`` and ``uk_ls_epoch`` was written. The message
@@ -11,7 +11,10 @@ with ``dv/protocol/run_models.sh``, beside the models of the fabric, outside CI.
 
 The rules below are the ones the model passes with. The RTL must implement every one.
 A rule that the plan did not give and that a counterexample forced is marked as a fix, and
-one that we had to choose without a counterexample is marked as a decision.
+one that we had to choose without a counterexample is marked as a decision. States and
+modes carry the names of the package (``uk_ls_pkg``). The model calls ``ALIGN`` of the
+controller ``START``, the ``ALIGN`` mode of an ingress ``SEEK``, ``WAIT`` ``CANCEL`` and
+``STOP`` ``STOPPED``.
 
 Recovery controller
 ===================
@@ -21,31 +24,31 @@ The controller is in one of five states.
 .. csv-table::
    :header: state, voting, ingress of a live in-sync replica, left when
 
-   ``START``, first markers only, seeks its first marker, "two markers agree (first commit)"
+   ``ALIGN``, first markers only, seeks its first marker, "two markers agree (first commit)"
    ``RUN``, yes, accepts into the FIFO, "a split, a stop condition"
    ``ROLLBACK``, no, see the handshake, "every handshake is idle again"
    ``RESYNC``, no (the in-sync replicas are held by back-pressure), accepts, "every handshake is idle again"
-   ``STOPPED``, no, holds ``tready`` low, "a restart once every handshake is idle"
+   ``STOP``, no, holds ``tready`` low, "a restart once every handshake is idle"
 
 Each ingress works in one of four modes, chosen in this order of priority:
 
-#. ``HOLD`` in ``STOPPED``.
-#. ``DISCARD`` while the replica's handshake is ``REQUEST`` or ``CANCEL``.
+#. ``HOLD`` in ``STOP``.
+#. ``DISCARD`` while the replica's handshake is ``REQUEST`` or ``WAIT``.
 #. ``HOLD`` while its handshake is ``RELEASE``.
 #. ``DISCARD`` while the replica is retired or out of sync.
-#. ``SEEK`` until the replica's first marker after reset, after a restart before the first
-   commit, or after a split before the first commit.
-#. ``ACCEPT`` otherwise.
+#. ``ALIGN`` in the controller's ``ALIGN`` state, after reset, a restart before the first
+   commit, or a split before the first commit.
+#. ``RUN`` otherwise.
 
-``SEEK`` drops beats and keeps the first marker, which becomes the head of the FIFO and
-ends the seek. A beat that enters a FIFO stops the skew timer of that replica.
+``ALIGN`` drops beats and keeps the first marker, which becomes the head of the FIFO,
+and then acts as ``RUN``. A beat that enters a FIFO stops the skew timer of that replica.
 
 Handshake per replica
 =====================
 
 The request of a replica is high exactly in ``REQUEST``. The controller keeps the
 command, the epoch and, for a resync, the source stable from the rise of the request to
-the end of ``CANCEL`` or ``RELEASE``.
+the end of ``WAIT`` or ``RELEASE``.
 
 .. csv-table::
    :header: handshake, request, left on, to
@@ -53,24 +56,26 @@ the end of ``CANCEL`` or ``RELEASE``.
 
    ``IDLE``, low, "rollback, resync or restart of this replica (the FIFO is flushed in the same cycle)", ``REQUEST``
    ``REQUEST``, high, acknowledge seen high, ``RELEASE``
-   ``REQUEST``, high, "acknowledge timeout, stop (acknowledge still low in that cycle)", ``CANCEL``
+   ``REQUEST``, high, "acknowledge timeout, stop (acknowledge still low in that cycle)", ``WAIT``
    ``RELEASE``, low, acknowledge seen low (the handshake is complete), ``IDLE``
-   ``CANCEL``, low, "acknowledge low for the cancel guard time, then either re-raised for a resync retry or dropped", ``REQUEST`` or ``IDLE``
+   ``WAIT``, low, "acknowledge low for the guard time, then either raised again for a resync retry or dropped", ``REQUEST`` or ``IDLE``
 
 * An acknowledge seen in the same cycle as a timeout or a stop wins: the handshake goes to
   ``RELEASE`` and completes as usual (decision).
-* ``CANCEL`` is a fix. A replica may raise acknowledge in the cycle after the controller has
-  dropped the request, because it saw the request high in the cycle before. Without
-  ``CANCEL`` the controller sees an acknowledge with no request (counterexample LS-1). In
-  ``CANCEL`` an acknowledge that rises is accepted, its fall is awaited, and the controller
+* ``WAIT`` after a dropped request is a fix. A replica may raise acknowledge in the cycle
+  after the controller has dropped the request, because it saw the request high in the
+  cycle before. Without
+  ``WAIT`` the controller sees an acknowledge with no request (counterexample LS-1). In
+  ``WAIT`` an acknowledge that rises is accepted, its fall is awaited, and the controller
   raises no new request to that replica until the acknowledge has been low for the guard
-  time. The guard time is the replica's response latency to a falling request, and the
-  interface must state it.
+  time. The guard time covers the replica's response latency to a falling request. We
+  require that a replica raises acknowledge only from a request it saw high in the cycle
+  before, and the controller waits two cycles with acknowledge low.
 * A completed handshake puts the replica in sync. A completed resync also makes it live
   and clears its readmit mark. Its ingress accepts again from the next cycle, so beats of
   the restored replica wait in its FIFO until voting resumes.
 * A resync retry drops the request and raises it again with the other source after
-  ``CANCEL`` (decision). The source is never changed under a high request.
+  ``WAIT`` (decision). The source is never changed under a high request.
 
 Commit, rollback and replay
 ===========================
@@ -104,8 +109,8 @@ count of the current epoch.
 Voting
 ======
 
-The voter follows the table of the architecture, with the in-sync set of live replicas
-and the skew-timeout flags:
+The voter follows the voting table of the lockstep architecture note (Voting), with the
+in-sync set of live replicas and the skew-timeout flags:
 
 * With three in sync and a lone head whose two peers timed out, the lone replica leaves
   sync, its head is discarded, and the timeout flags of the other two are cleared.
@@ -123,15 +128,17 @@ After reset, and after a restart before any commit, every ingress seeks its firs
   markers carry different epochs, drops the heads of the older epoch and those ingresses
   seek their next marker. Without it, two live replicas that are one marker apart after a
   lost, inserted or corrupted first marker never agree again, and every later vote splits.
-* A split between markers of one epoch pops the voted heads, and every live ingress seeks
-  its next marker. It counts as a rollback toward the rollback limit.
+* A split between markers of one epoch flushes every live FIFO, and every live ingress
+  seeks its next marker. It counts as a rollback toward the rollback limit. Popping only
+  the voted heads instead of the flush was also run and passes with the same states, so
+  the flush of the plan stays.
 * The first agreed marker sets the epoch number of the controller, which is the epoch
   sent in every later command.
 
 Stop and restart
 ================
 
-* A stop drops every request in ``REQUEST`` to ``CANCEL`` and lets ``RELEASE`` complete.
+* A stop drops every request in ``REQUEST`` to ``WAIT`` and lets ``RELEASE`` complete.
 * A restart waits until every handshake is idle, then rolls back every live replica. The
   readmitted replicas follow as in a rollback.
 
@@ -180,27 +187,77 @@ Counterexamples
 ===============
 
 Each counterexample became a fix of the rules above and a directed test of the block's
-top-level testbench.
+top-level testbench. LS-1 to LS-4 were found by the model with the plan's rules. The rules
+that the design review had already added were each turned off in a variant run, and the
+model found the failure that the review describes, so each of those needs a test too.
 
 .. csv-table::
    :header: id, case, fix, test
 
-   LS-1, "A split rolls back replicas A and B with C retired. A restores and raises acknowledge, and B never acknowledges. B's timeout retires it, one live replica is left, and the stop drops A's request while A's acknowledge is rising. The controller then sees an acknowledge with no request.", "``CANCEL`` state: a dropped request waits for the replica to have seen it low and for acknowledge low, and accepts a late acknowledge", ``test_ls_stop_during_ack``
-   LS-2, "Two live replicas after reset. B offers an inserted beat before its first marker. The first vote splits, the FIFOs are flushed, and B's next marker is one epoch behind A's, so every later vote splits until the rollback limit.", "markers carry their epoch; before the first commit a split of two epochs drops the older heads; a split does not flush, it pops the heads and seeks", ``test_ls_start_marker_skew``
+   LS-1, "A split rolls back replicas A and B with C retired. A restores and raises acknowledge, and B never acknowledges. B's timeout retires it, one live replica is left, and the stop drops A's request while A's acknowledge is rising. The controller then sees an acknowledge with no request.", "``WAIT`` state: a dropped request waits for the replica to have seen it low and for acknowledge low, and accepts a late acknowledge", ``test_ls_stop_during_ack``
+   LS-2, "Two live replicas after reset. B offers an inserted beat before its first marker. The first vote splits, the FIFOs are flushed, and B's next marker is one epoch behind A's, so every later vote splits until the rollback limit (run ``ls_no_start_align``).", "markers carry their epoch, and before the first commit a vote of two epochs drops the older heads instead of splitting", ``test_ls_start_marker_skew``
    LS-3, "A retired, B stalled at a rollback and C readmitted, then stop and restart. C is resynced from B while B is still being rolled back, B's stall times the resync out with no other source, C is retired and the controller stops again.", "the readmitted replicas are resynced after the rollback completes, from a restored source", ``test_ls_restart_readmit``
    LS-4, "Restart with A alone live and C readmitted. The rollback of A completes and the live-count check stops the controller before C's resync starts.", "the count of live replicas is checked when the controller returns to ``RUN`` and at a retire, never between the rollback and the resync of a restart", ``test_ls_restart_one_live``
+   LS-5, "Variant without the FIFO flush at the rising request: a beat that B sent before its restore is still in its FIFO and is voted after the rollback.", "flush at the rising request (plan)", ``test_ls_rollback_flush``
+   LS-6, "Variant that discards until acknowledge is seen low (LR-3): a replica drops acknowledge and offers its first beat at once, the beat is discarded, and the next vote splits without a fault.", "discard until acknowledge rises, then hold (LR-3)", ``test_ls_first_beat_after_ack``
+   LS-7, "Variant without the resync retry (LR-7): the source of a resync stalls, and the healthy target is retired.", "retry from the other in-sync source (LR-7)", ``test_ls_resync_source_stall``
+   LS-8, "Variant that rolls back on a lone head (LR-6): with three in sync, A inserts a beat at the end of an epoch while B and C have nothing to send, and one fault causes a rollback.", "a lone head whose two peers timed out is the dissent (LR-6)", ``test_ls_lone_head``
+   LS-9, "Variant whose restart does not resync readmitted replicas (LR-4): with one live replica left and two readmitted, the restart stops again although two replicas are usable.", "readmitted replicas are resynced at the end of the restart's rollback (LR-4, LS-3)", ``test_ls_restart_readmit``
 
 Sizes and runs
 ==============
 
 Three replicas, epochs of two beats and two epochs after the first marker, ingress FIFOs
 of two beats, a rollback limit of one, a retire threshold of two, one fault anywhere, one
-second fault, one readmit and one restart. The runs were measured by ``make model``.
+second fault, one readmit and one restart, unless a run says otherwise (the constants at
+the top of the model). These are the
+smallest sizes at which the requests collide: two beats per epoch let a rollback meet a
+release count between zero and the whole epoch, two FIFO entries keep a beat in flight
+behind a head at a restore, and a rollback limit of one lets two faults reach the stop.
+``ls_release3`` takes the release count to three. The runs marked with a failure turn one
+rule off (a ``RULE_`` constant, true in the model as committed) in a copy and must end
+with that failure. ``MODEL_ONLY=ls_ make model`` runs these alone.
 
 .. csv-table::
    :header: run, bounds and changes, expected, states, seconds
 
-   ``ls_three``, three live replicas at start, pass, "1,392,474", 53
+   ``ls_three``, "three live, one epoch after the first marker, every fault kind, no readmit or restart", pass, "283,035", 22
+   ``ls_three_data``, "three live, two epochs, corrupted, lost and inserted beats only, no readmit or restart", pass, "419,604", 30
+   ``ls_two``, "two live (replica 2 retired at start), two epochs, every fault kind, no readmit or restart", pass, "259,698", 16
+   ``ls_readmit``, "two live, one epoch of one beat, corrupted beats and missing acknowledges, readmit and restart", pass, "173,970", 12
+   ``ls_readmit_stall``, "as ``ls_readmit`` with stalls and missing acknowledges", pass, "381,127", 29
+   ``ls_release3``, "two live, one epoch of three beats, every fault kind, no readmit or restart", pass, "114,874", 7
+   ``ls_no_cancel``, "no ``WAIT`` after a dropped request, ``ls_readmit`` bounds", request seen after the handshake ended (LS-1), "10,828", 0
+   ``ls_no_start_align``, "no marker alignment before the first commit, ``ls_two`` bounds", split without a new fault (LS-2), "6,386", 0
+   ``ls_no_restart_resync``, "readmitted replicas wait for a commit, ``ls_readmit`` bounds", restart stopped with two usable replicas (LS-9), "54,355", 2
+   ``ls_no_flush``, "no FIFO flush at the rising request, ``ls_two`` bounds", beat sent before a restore was voted (LS-5), "65,892", 1
+   ``ls_no_hold``, "discard until acknowledge is seen low, ``ls_two`` bounds", split without a new fault (LS-6), "128,129", 3
+   ``ls_no_resync_retry``, "no resync retry, ``ls_readmit_stall`` bounds", replica retired for a stalled resync source (LS-7), 636, 0
+   ``ls_no_lone_dissent``, "a lone head splits, ``ls_three`` bounds", one fault in three replicas is masked (LS-8), "148,507", 4
+
+Seconds are the wall-clock time of one run with two threads on a shared machine. A failing
+run stops at its first failure, so its state count varies between runs. The same runs
+took up to four times as long while the machine was loaded with other work, and the
+first form of ``ls_three`` and ``ls_readmit`` (two epochs, every fault kind, readmit and
+restart together, 1.4 and 1.2 million states) ran past five minutes there, so they were
+cut down to the runs above. No run checks three live replicas with readmit and restart.
+
+Corrections of the model
+========================
+
+Four counterexamples were faults of the model or its checks, not of the rules, and were
+fixed there:
+
+* The model first cleared the epoch buffer at a rollback, so the replay compare read an
+  empty slot.
+* A stall lasts until it ends or the replica is restored. Before the first commit nothing
+  restores a replica, so a split caused by a stall that lasts is not a new fault. The
+  checks count a skew timeout of a stalled replica as one.
+* Two replicas that lose the same beat agree on a wrong stream. That pair of faults is
+  left out.
+* Before the first commit a replica can run to the end of the finite stream while its
+  beats are discarded. Its timeout is counted like a stall, and a restart before the
+  first commit is left out.
 
 What the model leaves out
 =========================
