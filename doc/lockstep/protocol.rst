@@ -121,7 +121,8 @@ in-sync set of live replicas and the skew-timeout flags:
 First commit
 ============
 
-After reset, and after a restart before any commit, every ingress seeks its first marker.
+After reset every ingress aligns on its first marker. A restart before any commit does the
+same, which the model leaves out.
 
 * Markers carry the replica's epoch number, and the voter compares it as part of the
   marker (fix, LS-2). Before the first commit a vote that does not agree, where two head
@@ -130,8 +131,8 @@ After reset, and after a restart before any commit, every ingress seeks its firs
   lost, inserted or corrupted first marker never agree again, and every later vote splits.
 * A split between markers of one epoch flushes every live FIFO, and every live ingress
   seeks its next marker. It counts as a rollback toward the rollback limit. Popping only
-  the voted heads instead of the flush was also run and passes with the same states, so
-  the flush of the plan stays.
+  the voted heads instead of the flush was tried once outside ``make model``, with the
+  ``ls_two`` bounds, and passed with the same state count, so the flush of the plan stays.
 * The first agreed marker sets the epoch number of the controller, which is the epoch
   sent in every later command.
 
@@ -157,7 +158,7 @@ replica after its handshake has ended, a FIFO overflow) is an error.
    "no beat sent before a replica's restore is voted", "beats in flight at a restore are marked, and a marked head at a vote is an error"
    "one fault in three live replicas is masked", "with three live at start and one fault: no rollback, no stop, and only the faulty replica leaves sync or is retired"
    "a split follows a fault", "every split follows a fault since the last rollback, or the timeout of a stalled replica"
-   "the controller stops only for two faults", "or for a stall that lasted through a rollback"
+   "the controller stops only for two faults", "or after a stalled replica timed out since the last rollback"
    "a restart with two usable replicas does not stop again", "unless a new fault occurs"
    "a resync target is not retired for a stalled source", "unless both sources were tried"
    "no deadlock", rumur deadlock detection (a state with no successor is an error)
