@@ -197,13 +197,13 @@ model found the failure that the review describes, so each of those needs a test
 
    LS-1, "A split rolls back replicas A and B with C retired. A restores and raises acknowledge, and B never acknowledges. B's timeout retires it, one live replica is left, and the stop drops A's request while A's acknowledge is rising. The controller then sees an acknowledge with no request.", "``WAIT`` state: a dropped request waits for the replica to have seen it low and for acknowledge low, and accepts a late acknowledge", ``test_ls_stop_during_ack``
    LS-2, "Two live replicas after reset. B offers an inserted beat before its first marker. The first vote splits, the FIFOs are flushed, and B's next marker is one epoch behind A's, so every later vote splits until the rollback limit (run ``ls_no_start_align``).", "markers carry their epoch, and before the first commit a vote of two epochs drops the older heads instead of splitting", ``test_ls_start_marker_skew``
-   LS-3, "A retired, B stalled at a rollback and C readmitted, then stop and restart. C is resynced from B while B is still being rolled back, B's stall times the resync out with no other source, C is retired and the controller stops again.", "the readmitted replicas are resynced after the rollback completes, from a restored source", ``test_ls_restart_readmit``
+   LS-3, "C retired at start and readmitted. A split rolls back A and B while B is stalled, A never acknowledges and is retired, and the controller stops. At the restart C is resynced from B while B is still being rolled back, B's stall times the resync out with no other source, C is retired and the controller stops again.", "the readmitted replicas are resynced after the rollback completes, from a restored source", ``test_ls_restart_readmit``
    LS-4, "Restart with A alone live and C readmitted. The rollback of A completes and the live-count check stops the controller before C's resync starts.", "the count of live replicas is checked when the controller returns to ``RUN`` and at a retire, never between the rollback and the resync of a restart", ``test_ls_restart_one_live``
    LS-5, "Variant without the FIFO flush at the rising request: a beat that B sent before its restore is still in its FIFO and is voted after the rollback.", "flush at the rising request (plan)", ``test_ls_rollback_flush``
    LS-6, "Variant that discards until acknowledge is seen low (LR-3): a replica drops acknowledge and offers its first beat at once, the beat is discarded, and the next vote splits without a fault.", "discard until acknowledge rises, then hold (LR-3)", ``test_ls_first_beat_after_ack``
    LS-7, "Variant without the resync retry (LR-7): the source of a resync stalls, and the healthy target is retired.", "retry from the other in-sync source (LR-7)", ``test_ls_resync_source_stall``
    LS-8, "Variant that rolls back on a lone head (LR-6): with three in sync, A inserts a beat at the end of an epoch while B and C have nothing to send, and one fault causes a rollback.", "a lone head whose two peers timed out is the dissent (LR-6)", ``test_ls_lone_head``
-   LS-9, "Variant whose restart does not resync readmitted replicas (LR-4): with one live replica left and two readmitted, the restart stops again although two replicas are usable.", "readmitted replicas are resynced at the end of the restart's rollback (LR-4, LS-3)", ``test_ls_restart_readmit``
+   LS-9, "Variant whose restart does not resync readmitted replicas (LR-4): with one live replica left and two readmitted, the restart stops again although two replicas are usable.", "readmitted replicas are resynced at the end of the restart's rollback (LR-4, LS-3)", ``test_ls_restart_two_readmitted``
 
 Sizes and runs
 ==============
@@ -211,8 +211,7 @@ Sizes and runs
 Three replicas, epochs of two beats and two epochs after the first marker, ingress FIFOs
 of two beats, a rollback limit of one, a retire threshold of two, one fault anywhere, one
 second fault, one readmit and one restart, unless a run says otherwise (the constants at
-the top of the model). These are the
-smallest sizes at which the requests collide: two beats per epoch let a rollback meet a
+the top of the model). These are the smallest sizes at which the requests collide: two beats per epoch let a rollback meet a
 release count between zero and the whole epoch, two FIFO entries keep a beat in flight
 behind a head at a restore, and a rollback limit of one lets two faults reach the stop.
 ``ls_release3`` takes the release count to three. The runs marked with a failure turn one
