@@ -274,8 +274,9 @@ What the model leaves out
   see such a pair of faults.
 * A reset of the block while the replicas are in mid-stream. The model starts every
   replica at its first marker.
-* The pipeline of ``uk_ls_epoch``. The replay compare reads the buffer one cycle ahead,
-  and a rollback moves the write pointer while that read is in flight. The model takes the
-  compare as atomic, so the RTL must discard a read that was issued before the pointer
-  moved.
+* The pipeline of ``uk_ls_epoch``, for which no cycle model was written. The model takes
+  the replay compare as atomic with the vote. In the RTL the compare of a beat ends a cycle
+  after its vote, so two cases need a directed test: the beat after a mismatching one,
+  when it is the first beat past the release count, must not be released, and a rollback
+  that moves the write pointer must not use a replay read issued before it.
 * The epoch register width. Epochs are positions in a stream of two epochs.
