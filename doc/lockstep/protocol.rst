@@ -6,7 +6,9 @@ The rollback, resync and replay rules of ``uk_lockstep`` were model-checked in M
 rumur before the RTL of ``uk_ls_recovery`` and ``uk_ls_epoch`` was written. The message
 model (``dv/protocol/uk_ls_protocol.m``) follows three replicas with a deterministic beat
 stream, the beat each replica offers at its ingress, the ingress FIFOs, the voter, the
-epoch buffer pointers and the four-phase handshake of each replica. ``make model`` runs it
+epoch buffer pointers and the four-phase handshake of each replica. The pipeline model
+(``dv/protocol/uk_ls_epoch_pipe.m``) follows the epoch unit cycle by cycle, with the
+replay read in c2, the compare in c3 and the mismatch event in c4. ``make model`` runs both
 with ``dv/protocol/run_models.sh``, beside the models of the fabric, outside CI.
 
 The rules below are the ones the model passes with. The RTL must implement every one.
@@ -106,6 +108,27 @@ count of the current epoch.
   count at the rollback limit stops the controller instead of rolling back (decision). A
   restart clears the count.
 
+Epoch pipeline
+==============
+
+The vote hands an agreed beat or marker to the epoch unit in c2. A beat below the release
+count reads its reference on port A in c2 and is compared in c3, and a mismatch is
+reported in c4. The pipeline model has one epoch unit, a vote that sends one item per cycle
+or waits, up to two splits, one replayed beat that differs from the released one, and a
+recovery that raises rollback one or two cycles after the split and resumes the vote one
+or two cycles later. Two rules of the epoch unit are needed, and each was turned off in a
+variant run:
+
+* A beat written in the cycle in which an earlier beat's compare mismatches is not
+  released, and the release count does not count it. Otherwise the first beat past the
+  release count leaves after a replay that has already diverged (LS-10).
+* A marker in the cycle of a mismatching compare does not commit. Otherwise an epoch
+  whose replay diverged commits (LS-11).
+
+The model also checks that a commit and a mismatch never fall in one cycle, that nothing
+is released after the stop, that rollback is raised only while the vote waits with no
+beat in flight, and that every epoch commits or the controller stops.
+
 Voting
 ======
 
@@ -203,6 +226,8 @@ model found the failure that the review describes, so each of those needs a test
    LS-6, "Variant that discards until acknowledge is seen low (LR-3): a replica drops acknowledge and offers its first beat at once, the beat is discarded, and the next vote splits without a fault.", "discard until acknowledge rises, then hold (LR-3)", ``test_ls_first_beat_after_ack``
    LS-7, "Variant without the resync retry (LR-7): the source of a resync stalls, and the healthy target is retired.", "retry from the other in-sync source (LR-7)", ``test_ls_resync_source_stall``
    LS-8, "Variant that rolls back on a lone head (LR-6): with three in sync, A inserts a beat at the end of an epoch while B and C have nothing to send, and one fault causes a rollback.", "a lone head whose two peers timed out is the dissent (LR-6)", ``test_ls_lone_head``
+   LS-10, "Pipeline variant without the hold of the release: beat 1 of a replay with a release count of 2 differs, and beat 2, the first new one, is written and released in the cycle of beat 1's compare.", "hold the release of a beat written in the cycle of a mismatch (architecture, Pipeline)", ``test_ls_replay_mismatch_release``
+   LS-11, "Pipeline variant that commits a marker in the cycle of a mismatch: the last beat of a fully released epoch differs in its replay, and the marker behind it commits.", "no commit in the cycle of a mismatch (architecture, Epoch to recovery)", ``test_ls_replay_mismatch_marker``
    LS-9, "Variant whose restart does not resync readmitted replicas (LR-4): with one live replica left and two readmitted, the restart stops again although two replicas are usable.", "readmitted replicas are resynced at the end of the restart's rollback (LR-4, LS-3)", ``test_ls_restart_two_readmitted``
 
 Sizes and runs
@@ -234,6 +259,9 @@ with that failure. ``MODEL_ONLY=ls_ make model`` runs these alone.
    ``ls_no_hold``, "discard until acknowledge is seen low, ``ls_two`` bounds", split without a new fault (LS-6), "128,129", 3
    ``ls_no_resync_retry``, "no resync retry, ``ls_readmit_stall`` bounds", replica retired for a stalled resync source (LS-7), 636, 0
    ``ls_no_lone_dissent``, "a lone head splits, ``ls_three`` bounds", one fault in three replicas is masked (LS-8), "148,507", 4
+   ``ls_pipe``, "pipeline model, two epochs of three beats, two splits, one diverged replay beat", pass, 724, 0
+   ``ls_pipe_no_hold_release``, "pipeline, release not held at a mismatch", beat released after a diverged replay (LS-10), 102, 0
+   ``ls_pipe_no_marker_hold``, "pipeline, marker commits at a mismatch", commit of an epoch whose replay diverged (LS-11), 295, 0
 
 Seconds are the wall-clock time of one run with two threads on a shared machine. A failing
 run stops at its first failure, so its state count varies between runs. The same runs
@@ -274,9 +302,8 @@ What the model leaves out
   see such a pair of faults.
 * A reset of the block while the replicas are in mid-stream. The model starts every
   replica at its first marker.
-* The pipeline of ``uk_ls_epoch``, for which no cycle model was written. The model takes
-  the replay compare as atomic with the vote. In the RTL the compare of a beat ends a cycle
-  after its vote, so two cases need a directed test: the beat after a mismatching one,
-  when it is the first beat past the release count, must not be released, and a rollback
-  that moves the write pointer must not use a replay read issued before it.
+* In the message model the replay compare is atomic with the vote. The pipeline model
+  covers the epoch unit alone, with the vote and the recovery reduced to the timing the
+  architecture note states. It has no egress, RAM errors, epoch limit or room, and no
+  handshake, and its diverged beat is one that two replicas agreed on.
 * The epoch register width. Epochs are positions in a stream of two epochs.

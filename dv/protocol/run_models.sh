@@ -58,6 +58,9 @@ runs=(
   "ls_no_hold|uk_ls_protocol|RULE_HOLD_AFTER_ACK=false START_LIVE=2 MAX_READMIT=0 MAX_RESTART=0|split without a new fault"
   "ls_no_resync_retry|uk_ls_protocol|RULE_RESYNC_RETRY=false START_LIVE=2 EPOCHS=1 BEATS=1 FAULT_LOST=false FAULT_INSERT=false FAULT_CORRUPT=false|replica retired for a stalled resync source"
   "ls_no_lone_dissent|uk_ls_protocol|RULE_LONE_HEAD_DISSENT=false START_LIVE=3 EPOCHS=1 MAX_READMIT=0 MAX_RESTART=0|invariant \"one fault in three replicas is masked\""
+  "ls_pipe|uk_ls_epoch_pipe||pass"
+  "ls_pipe_no_hold_release|uk_ls_epoch_pipe|HOLD_RELEASE_ON_MISMATCH=false|beat released after a diverged replay"
+  "ls_pipe_no_marker_hold|uk_ls_epoch_pipe|MARKER_AFTER_MISMATCH=false|commit of an epoch whose replay diverged"
 )
 
 # MODEL_ONLY=ls_ runs only the runs whose name starts with it
