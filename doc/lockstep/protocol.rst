@@ -226,7 +226,7 @@ model found the failure that the review describes, so each of those needs a test
    LS-6, "Variant that discards until acknowledge is seen low (LR-3): a replica drops acknowledge and offers its first beat at once, the beat is discarded, and the next vote splits without a fault.", "discard until acknowledge rises, then hold (LR-3)", ``test_ls_first_beat_after_ack``
    LS-7, "Variant without the resync retry (LR-7): the source of a resync stalls, and the healthy target is retired.", "retry from the other in-sync source (LR-7)", ``test_ls_resync_source_stall``
    LS-8, "Variant that rolls back on a lone head (LR-6): with three in sync, A inserts a beat at the end of an epoch while B and C have nothing to send, and one fault causes a rollback.", "a lone head whose two peers timed out is the dissent (LR-6)", ``test_ls_lone_head``
-   LS-10, "Pipeline variant without the hold of the release: beat 1 of a replay with a release count of 2 differs, and beat 2, the first new one, is written and released in the cycle of beat 1's compare.", "hold the release of a beat written in the cycle of a mismatch (architecture, Pipeline)", ``test_ls_replay_mismatch_release``
+   LS-10, "Pipeline variant without the hold of the release: beat 0 of a replay with a release count of 1 differs, and beat 1, the first new one, is written and released in the cycle of beat 0's compare.", "hold the release of a beat written in the cycle of a mismatch (architecture, Pipeline)", ``test_ls_replay_mismatch_release``
    LS-11, "Pipeline variant that commits a marker in the cycle of a mismatch: the last beat of a fully released epoch differs in its replay, and the marker behind it commits.", "no commit in the cycle of a mismatch (architecture, Epoch to recovery)", ``test_ls_replay_mismatch_marker``
    LS-9, "Variant whose restart does not resync readmitted replicas (LR-4): with one live replica left and two readmitted, the restart stops again although two replicas are usable.", "readmitted replicas are resynced at the end of the restart's rollback (LR-4, LS-3)", ``test_ls_restart_two_readmitted``
 
