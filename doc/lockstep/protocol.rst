@@ -115,8 +115,8 @@ The vote hands an agreed beat or marker to the epoch unit in c2. A beat below th
 count reads its reference on port A in c2 and is compared in c3, and a mismatch is
 reported in c4. The pipeline model has one epoch unit, a vote that sends one item per cycle
 or waits, up to two splits, one replayed beat that differs from the released one, and a
-recovery that raises rollback one or two cycles after the split and resumes the vote one
-or two cycles later. Two rules of the epoch unit are needed, and each was turned off in a
+recovery that raises rollback in the cycle after the split event or one cycle later, and
+resumes the vote one or two cycles after the rollback. Two rules of the epoch unit are needed, and each was turned off in a
 variant run:
 
 * A beat written in the cycle in which an earlier beat's compare mismatches is not
@@ -259,9 +259,9 @@ with that failure. ``MODEL_ONLY=ls_ make model`` runs these alone.
    ``ls_no_hold``, "discard until acknowledge is seen low, ``ls_two`` bounds", split without a new fault (LS-6), "128,129", 3
    ``ls_no_resync_retry``, "no resync retry, ``ls_readmit_stall`` bounds", replica retired for a stalled resync source (LS-7), 636, 0
    ``ls_no_lone_dissent``, "a lone head splits, ``ls_three`` bounds", one fault in three replicas is masked (LS-8), "148,507", 4
-   ``ls_pipe``, "pipeline model, two epochs of three beats, two splits, one diverged replay beat", pass, 724, 0
-   ``ls_pipe_no_hold_release``, "pipeline, release not held at a mismatch", beat released after a diverged replay (LS-10), 102, 0
-   ``ls_pipe_no_marker_hold``, "pipeline, marker commits at a mismatch", commit of an epoch whose replay diverged (LS-11), 295, 0
+   ``ls_pipe``, "pipeline model, two epochs of three beats, two splits, one diverged replay beat", pass, 708, 0
+   ``ls_pipe_no_hold_release``, "pipeline, release not held at a mismatch", beat released after a diverged replay (LS-10), 91, 0
+   ``ls_pipe_no_marker_hold``, "pipeline, marker commits at a mismatch", commit of an epoch whose replay diverged (LS-11), 229, 0
 
 Seconds are the wall-clock time of one run with two threads on a shared machine. A failing
 run stops at its first failure, so its state count varies between runs. The same runs

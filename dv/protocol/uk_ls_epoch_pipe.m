@@ -3,7 +3,7 @@ const
   BEATS: 3;             -- beats per epoch, also the largest release count
   MAX_SPLIT: 2;
   MAX_DIVERGE: 1;       -- replayed beats that differ from the released ones
-  MAX_DELAY: 2;         -- cycles from a split to the rollback pulse, and to the resume
+  MAX_DELAY: 1;         -- extra cycles before the rollback pulse and before the resume
   -- Rules that a variant run turns off to show that they are needed
   HOLD_RELEASE_ON_MISMATCH: true;  -- a beat written in the cycle of a mismatch is not released
   MARKER_AFTER_MISMATCH: true;     -- a marker in the cycle of a mismatch does not commit
@@ -91,8 +91,9 @@ begin
   stopped_released := 0;
 end;
 
--- One clock edge. The vote's choice for the next c2 item is the ruleset parameter.
-ruleset choice: 0..3 do
+-- One clock edge. The vote's choice for the next c2 item and the cycles the recovery waits
+-- are the ruleset parameters.
+ruleset choice: 0..3; pause: 0..MAX_DELAY do
   rule "clock"
     recovery != R_STOP & epoch < EPOCHS &
     (choice = 0 |
@@ -177,7 +178,7 @@ ruleset choice: 0..3 do
       if delay = 0 then
         rollback_pulse := true;
         recovery := R_RESUME;
-        delay := MAX_DELAY;
+        delay := pause;
       else
         delay := delay - 1;
       end;
@@ -192,7 +193,7 @@ ruleset choice: 0..3 do
       end;
     elsif split_seen then
       recovery := R_ROLLBACK;
-      delay := MAX_DELAY - 1;
+      delay := pause;
     end;
 
     -- The recovery raises rollback only while the vote waits and its last beat has
