@@ -302,6 +302,9 @@ What the model leaves out
   see such a pair of faults.
 * A reset of the block while the replicas are in mid-stream. The model starts every
   replica at its first marker.
+* In the message model two agreeing replicas always carry the beat of the fault-free
+  stream, so a replay mismatch never occurs there, and the stop on a mismatch is only
+  reached in the pipeline model.
 * In the message model the replay compare is atomic with the vote. The pipeline model
   covers the epoch unit alone, with the vote and the recovery reduced to the timing the
   architecture note states. It has no egress, RAM errors, epoch limit or room, and no
