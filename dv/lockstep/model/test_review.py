@@ -75,14 +75,14 @@ def test_lr5_reset_mid_epoch_starts_at_a_boundary(program):
     positions = [(4, 3), (4, 5), (4, 1)]
     result = run(program, positions=positions)
     assert result.egress == program.stream(5)
-    assert result.epoch_map[0] == 4
+    assert result.epoch_map[4] == 4
 
 
 def test_lr5_reset_with_a_replica_past_the_marker(program):
     positions = [(5, 0), (4, 7), (4, 2)]
     result = run(program, positions=positions)
     assert result.egress == program.stream(5)
-    assert [(c.replica, c.kind, c.epoch) for c in result.commands] == [(0, RESYNC, 0)]
+    assert [(c.replica, c.kind, c.epoch) for c in result.commands] == [(0, RESYNC, 4)]
 
 
 def test_lr6_lone_spurious_beat_is_outvoted():

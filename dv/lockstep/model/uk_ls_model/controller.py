@@ -29,13 +29,11 @@ class ModelUndefined(Exception):
 class Settings:
     """Register settings that change what the controller does at transaction level."""
 
-    epoch_limit: int = 1008
-    packet_limit: int = 16
+    epoch_limit: int = 1020
     rollback_limit: int = 4
-    retire_threshold: int = 4
-    restart_timeout: int = 1024
+    retire_threshold: int = 4  # 0 never retires on the score
+    restart_timeout: int = 65536
     single_allowed: bool = False
-    first_epoch: int = 0  # block epoch number of the first commit after reset
 
 
 @dataclass
@@ -115,13 +113,15 @@ def framing_error(beat):
 class Lockstep:
     """Transaction-level model of the controller, one vote at a time."""
 
-    def __init__(self, program, faults=(), settings=None, positions=None, attempts=None):
+    def __init__(self, program, faults=(), settings=None, positions=None, attempts=None, requests=None):
         self.program = program
         self.settings = settings or Settings()
         positions = positions or [(0, 0)] * NUM_REPLICAS
         attempts = attempts or [None] * NUM_REPLICAS
         self.streams = [ReplicaStream(index, program, faults, positions[index], attempts[index])
                         for index in range(NUM_REPLICAS)]
+        for stream, count in zip(self.streams, requests or [0] * NUM_REPLICAS):
+            stream.requests = count
         self.bad_sources = {fault.replica for fault in faults if fault.kind == BAD_SOURCE}
         self.result = Result()
         self.live = [True] * NUM_REPLICAS
@@ -192,7 +192,7 @@ class Lockstep:
             self.event("lone_discard", next(iter(heads)))
             return True
         if beat.marker:
-            self._commit(sorted(agreeing))
+            self._commit(sorted(agreeing), beat)
         else:
             self._accept(beat)
         if not self.stopped:
@@ -208,7 +208,7 @@ class Lockstep:
             return False
         self.streams[replica].pop()
         if token.marker and token.last:
-            self._commit([replica])
+            self._commit([replica], token)
         elif framing_error(token):
             self._split()
         else:
@@ -223,7 +223,8 @@ class Lockstep:
 
     def _count_dissent(self, replica):
         self.dissents[replica] += 1
-        if self.dissents[replica] >= self.settings.retire_threshold:
+        threshold = self.settings.retire_threshold
+        if threshold and self.dissents[replica] >= threshold:
             self._retire(replica)
 
     def _retire(self, replica):
@@ -268,18 +269,15 @@ class Lockstep:
             self.released = offset + 1
         self.write = offset + 1
 
-    def _commit(self, agreeing):
+    def _commit(self, agreeing, marker):
         if self.synchronized and self.write < self.released:
             # The re-execution ended its epoch before the beats already released.
             self.event("replay_mismatch", offset=self.write)
             self._stop(STOP_REPLAY, self.write)
             return
         marker_epoch = self.streams[agreeing[0]].epoch - 1
-        if not self.synchronized:
-            self.synchronized = True
-            self.committed = self.settings.first_epoch
-        else:
-            self.committed = (self.committed + 1) & 0xFFFF
+        self.synchronized = True
+        self.committed = marker.data & 0xFFFF
         self.committed_program = marker_epoch
         self.result.epoch_map[self.committed] = marker_epoch
         self.buffer, self.write, self.released = [], 0, 0

@@ -6,7 +6,8 @@ DATA_WIDTH = 32
 DEST_WIDTH = 6
 USER_WIDTH = 6  # tuser[5:0]; tuser[6] is the marker bit
 MARKER_BIT = 1 << USER_WIDTH
-MAX_PACKET_BEATS = 16
+EPOCH_WIDTH = 16  # checkpoint number in marker tdata[15:0]
+MAX_PACKET_BEATS = 256
 
 
 @dataclass(frozen=True)
@@ -47,16 +48,17 @@ class Program:
     """The deterministic output of one replica's task, epoch by epoch.
 
     Every healthy replica runs the same program, so all three produce the same stream. An
-    epoch is a list of packets followed by one marker whose data is a signature of the
-    epoch's content.
+    epoch is a list of packets followed by one marker. The marker carries the checkpoint
+    number in tdata[15:0] and a signature of the epoch's content above it.
     """
 
-    def __init__(self, seed, epochs, packets=(1, 4), beats=(1, MAX_PACKET_BEATS), long_gaps=()):
+    def __init__(self, seed, epochs, packets=(1, 4), beats=(1, 16), long_gaps=(), checkpoint_base=0):
         self.seed = seed
         self.epochs = epochs
         self.packets = packets
         self.beats = beats
         self.long_gaps = frozenset(long_gaps)  # (epoch, offset) with an idle gap past the skew limit before it
+        self.checkpoint_base = checkpoint_base
         self._cache = {}
 
     def epoch(self, number):
@@ -70,10 +72,20 @@ class Program:
                 user = rng.getrandbits(USER_WIDTH)
                 for index in range(length):
                     items.append(Beat(rng.getrandbits(DATA_WIDTH), int(index == length - 1), dest, user, 0))
-            signature = zlib.crc32(repr((number, [beat.key() for beat in items])).encode())
-            items.append(marker(signature, dest=number & ((1 << DEST_WIDTH) - 1)))
+            signature = zlib.crc32(repr((number, [beat.key() for beat in items])).encode()) & 0xFFFF
+            items.append(marker(signature << EPOCH_WIDTH | self.checkpoint(number)))
             self._cache[number] = items
         return self._cache[number]
+
+    def checkpoint(self, number):
+        """Checkpoint number that the marker of program epoch number carries."""
+        return (self.checkpoint_base + number) & ((1 << EPOCH_WIDTH) - 1)
+
+    def program_epoch(self, checkpoint, near):
+        """Program epoch of a checkpoint number, the one nearest to epoch near."""
+        span = 1 << EPOCH_WIDTH
+        offset = (checkpoint - self.checkpoint(near) + span // 2) % span - span // 2
+        return near + offset
 
     def data_beats(self, number):
         return self.epoch(number)[:-1]

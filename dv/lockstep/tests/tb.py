@@ -1,0 +1,336 @@
+import os
+import pathlib
+import random
+import sys
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotbext.apb import Apb4Bus, ApbMaster, ApbProt
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+
+from uk_ls_model import Lockstep, Program, Settings, from_bus  # noqa: E402
+from uk_ls_model.stream import DATA_WIDTH, DEST_WIDTH, USER_WIDTH  # noqa: E402
+
+from ports import PORTS, COMMAND_CODES  # noqa: E402
+from replica import RUNNING, Replica  # noqa: E402
+import registers as regs  # noqa: E402
+
+CLOCK_PERIOD_PS = 12500
+TEST_TIMEOUT_US = 2500  # backstop of 200,000 cycles per test
+NUM_REPLICAS = 3
+TUSER_WIDTH = USER_WIDTH + 1
+PRIVILEGED = ApbProt.PRIVILEGED | ApbProt.NONSECURE
+SKEW_LIMIT = 64
+ACK_TIMEOUT = 400
+RESTART_TIMEOUT = 300
+
+
+class TestFailure(AssertionError):
+    pass
+
+
+def unsigned(handle):
+    value = handle.value
+    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+
+
+def field(vector, index, width):
+    return vector >> (index * width) & ((1 << width) - 1)
+
+
+def place(vector, index, width, value):
+    mask = ((1 << width) - 1) << (index * width)
+    return vector & ~mask | (value << (index * width)) & mask
+
+
+def scale():
+    """Traffic volume factor, 1.0 in CI."""
+    return float(os.environ.get("UK_TEST_SCALE", "1.0"))
+
+
+class Testbench:
+    """Three replica models, the egress sink and the APB master, all serviced from one edge coroutine."""
+
+    def __init__(self, dut, seed, program=None, faults=(), settings=None, epochs=8, tready=1.0,
+                 jitter=0.0, ack_delay=(2, 6), gap_cycles=3 * SKEW_LIMIT, skew_limit=SKEW_LIMIT,
+                 ack_timeout=ACK_TIMEOUT):
+        self.dut = dut
+        self.log = dut._log
+        self.random = random.Random(seed)
+        self.program = program or Program(seed, epochs)
+        self.faults = list(faults)
+        self.settings = settings or Settings(restart_timeout=RESTART_TIMEOUT)
+        self.skew_limit = skew_limit
+        self.ack_timeout = ack_timeout
+        self.model = Lockstep(self.program, self.faults, self.settings)
+        self.expected = self.model.run()
+        self.replicas = [Replica(self, index, self.program, self.faults, gap_cycles, jitter, ack_delay=ack_delay)
+                         for index in range(NUM_REPLICAS)]
+        self.cycle = 0
+        self.in_reset = False
+        self.reset_release_cycle = None
+        self.errors = []
+        self.cycle_hooks = []
+
+        # egress
+        self.tready_probability = tready
+        self.tready = 0
+        self.egress = []  # beats taken since the last reset
+        self.egress_cycles = []
+        self.egress_valid_rise = []  # cycle the beat at each egress index first showed valid
+        self.egress_pending = False
+        self.egress_before_reset = []
+        self.packet_open = False
+
+        # control
+        self.requests = [0] * NUM_REPLICAS
+        self.command_index = [0] * NUM_REPLICAS
+        self.command_log = []  # (cycle, replica, kind, epoch, source)
+
+        self.ports = PORTS
+        apb_bus = Apb4Bus(dut, None, signals=PORTS["apb"], optional_signals=PORTS["apb_optional"])
+        self.apb = ApbMaster(apb_bus, dut.clk_i, seednum=seed)
+        self.apb.return_int = True
+        self.apb.log.setLevel("WARNING")
+
+    # HELPERS
+    def error(self, text):
+        self.errors.append(f"cycle {self.cycle}: {text}")
+        self.log.error(f"cycle {self.cycle}: {text}")
+
+    def check(self):
+        if self.errors:
+            shown = "\n".join(self.errors[:20])
+            raise TestFailure(f"{len(self.errors)} errors, first ones:\n{shown}")
+
+    def command_code(self, name):
+        return COMMAND_CODES[name]
+
+    def command_name(self, code):
+        return {value: key for key, value in COMMAND_CODES.items()}.get(code, f"code {code}")
+
+    def program_epoch(self, block_epoch):
+        return self.expected.epoch_map.get(block_epoch)
+
+    def signal(self, name):
+        return getattr(self.dut, self.ports[name])
+
+    # START AND RESET
+    async def start(self, reset_cycles=5, configure=True):
+        # A falling reset before the first clock edge clears every flop from its random value.
+        self.dut.rst_ni.value = 1
+        self._drive_idle()
+        await Timer(1, unit="ns")
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start())
+        for replica in self.replicas:
+            replica.halted = True
+        cocotb.start_soon(self._edges())
+        await self.cycles(reset_cycles)
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+        self.reset_release_cycle = self.cycle + 1
+        if configure:
+            await self.configure()
+            self.release()
+
+    def release(self):
+        for replica in self.replicas:
+            replica.halted = False
+
+    def _drive_idle(self):
+        for name in ("in_tvalid", "in_tdata", "in_tlast", "in_tdest", "in_tuser", "ack", "out_tready"):
+            self.signal(name).value = 0
+
+    async def configure(self):
+        await regs.configure(self, self.settings, self.skew_limit, self.ack_timeout)
+
+    async def reset(self, cycles=4):
+        """Reset the block alone in mid-traffic; the replicas run on and the model restarts from them."""
+        await self.quiet_handshakes()
+        await FallingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 0
+        self.in_reset = True
+        await self.cycles(cycles)
+        await FallingEdge(self.dut.clk_i)
+        positions = [replica.position for replica in self.replicas]
+        attempts = [dict(replica.stream.attempts) for replica in self.replicas]
+        requests = [replica.stream.requests for replica in self.replicas]
+        self.dut.rst_ni.value = 1
+        self.in_reset = False
+        self.reset_release_cycle = self.cycle + 1
+        self._check_prefix()
+        self.egress_before_reset.append(list(self.egress))
+        self.egress, self.egress_cycles, self.egress_valid_rise = [], [], []
+        self.egress_pending = False
+        self.packet_open = False
+        self.command_index = [0] * NUM_REPLICAS
+        self.model = Lockstep(self.program, self.faults, self.settings, positions, attempts, requests)
+        self.expected = self.model.run()
+        self.log.info(f"reset at positions {positions}, first commit at program epoch "
+                      f"{sorted(self.expected.epoch_map.items())[:1]}")
+
+    async def quiet_handshakes(self):
+        while any(self.requests) or any(replica.state != RUNNING for replica in self.replicas):
+            await RisingEdge(self.dut.clk_i)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk_i)
+
+    # EDGES
+    async def _edges(self):
+        dut = self.dut
+        ready_port = self.signal("in_tready")
+        valid_port = self.signal("out_tvalid")
+        request_port = self.signal("request")
+        pready_port = getattr(dut, PORTS["apb"]["pready"])
+        offered = [None] * NUM_REPLICAS
+        while True:
+            await RisingEdge(dut.clk_i)
+            self.cycle += 1
+            ready = unsigned(ready_port)
+            after_reset = self.reset_release_cycle is not None and self.cycle - self.reset_release_cycle in (0, 1)
+            if (self.in_reset or after_reset) and ready:
+                self.error(f"ingress tready {ready:#x} in reset or the first cycle after it")
+            if (self.in_reset or after_reset) and unsigned(pready_port):
+                self.error("pready high in reset or the first cycle after it")
+            for hook in list(self.cycle_hooks):
+                hook(self.cycle)
+
+            # egress sample
+            valid = unsigned(valid_port)
+            if self.in_reset and valid:
+                self.error("egress tvalid in reset")
+            if valid and not self.egress_pending:
+                self.egress_valid_rise.append(self.cycle)
+                self.egress_pending = True
+            if valid and self.tready:
+                self._egress_beat()
+                self.egress_pending = False
+
+            # control
+            request = unsigned(request_port)
+            command = unsigned(self.signal("command"))
+            epoch = unsigned(self.signal("epoch"))
+            source = unsigned(self.signal("source"))
+            acknowledge = 0
+            for index, replica in enumerate(self.replicas):
+                bit = request >> index & 1
+                if self.in_reset and bit:
+                    self.error(f"request {index} high in reset")
+                code = field(command, index, PORTS["command_width"])
+                number = field(epoch, index, PORTS["epoch_width"])
+                origin = field(source, index, 2)
+                if bit and not self.requests[index]:
+                    self._check_command(index, code, number, origin)
+                self.requests[index] = bit
+                acknowledge |= replica.control(bit, code, number, origin) << index
+
+            # ingress
+            data = last = dest = user = tvalid = 0
+            for index, replica in enumerate(self.replicas):
+                taken = offered[index] is not None and ready >> index & 1
+                beat = replica.drive(taken and not self.in_reset)
+                offered[index] = beat
+                if beat is None:
+                    continue
+                tvalid |= 1 << index
+                data = place(data, index, DATA_WIDTH, beat.data)
+                last |= beat.last << index
+                dest = place(dest, index, DEST_WIDTH, beat.dest)
+                user = place(user, index, TUSER_WIDTH, beat.tuser)
+            self.signal("in_tvalid").value = tvalid
+            self.signal("in_tdata").value = data
+            self.signal("in_tlast").value = last
+            self.signal("in_tdest").value = dest
+            self.signal("in_tuser").value = user
+            self.signal("ack").value = acknowledge
+
+            # egress back-pressure
+            if self.tready_probability >= 1.0:
+                tready = 1
+            elif self.tready_probability <= 0.0:
+                tready = 0
+            else:
+                tready = int(self.random.random() < self.tready_probability)
+            self.tready = tready
+            self.signal("out_tready").value = tready
+
+    def _egress_beat(self):
+        tuser = unsigned(self.signal("out_tuser"))
+        beat = from_bus(unsigned(self.signal("out_tdata")), unsigned(self.signal("out_tlast")),
+                        unsigned(self.signal("out_tdest")), tuser & ((1 << USER_WIDTH) - 1))
+        index = len(self.egress)
+        self.egress.append(beat)
+        self.egress_cycles.append(self.cycle)
+        if tuser >> USER_WIDTH & 1:
+            self.error(f"egress beat {index} has the error flag set")
+        expected = self.expected.egress
+        if index >= len(expected):
+            self.error(f"egress beat {index} {beat} beyond the {len(expected)} beats of the model")
+        elif beat.stored() != expected[index].stored():
+            self.error(f"egress beat {index} is {beat}, model {expected[index]}")
+
+    def _check_command(self, index, code, epoch, source):
+        kind = self.command_name(code)
+        self.command_log.append((self.cycle, index, kind, epoch, source))
+        expected = self.expected.commands_to(index)
+        number = self.command_index[index]
+        self.command_index[index] += 1
+        if number >= len(expected):
+            self.error(f"replica {index}: unexpected {kind} to epoch {epoch} source {source}")
+            return
+        want = expected[number]
+        if (kind, epoch) != (want.kind, want.epoch) or (want.kind == "resync" and source != want.source):
+            self.error(f"replica {index}: {kind} epoch {epoch} source {source}, model {want.kind} "
+                       f"epoch {want.epoch} source {want.source}")
+
+    def _check_prefix(self):
+        expected = self.expected.egress
+        if self.egress != [beat for beat in expected[:len(self.egress)]]:
+            self.error("egress before reset is not a prefix of the model's stream")
+
+    # COMPLETION
+    def done(self):
+        return (len(self.egress) >= len(self.expected.egress)
+                and all(self.command_index[r] >= len(self.expected.commands_to(r)) for r in range(NUM_REPLICAS)))
+
+    async def finish(self, limit=20000, settle=200):
+        """Wait for the model's whole egress stream and every command; the cycle watchdog fails the test."""
+        start = self.cycle
+        while not self.done():
+            if self.cycle - start > limit:
+                raise TestFailure(
+                    f"cycle watchdog: {len(self.egress)} of {len(self.expected.egress)} egress beats and "
+                    f"commands {self.command_index} of "
+                    f"{[len(self.expected.commands_to(r)) for r in range(NUM_REPLICAS)]} after {limit} cycles; "
+                    f"errors {self.errors[:5]}")
+            await RisingEdge(self.dut.clk_i)
+            if self.errors:
+                break
+        await self.cycles(settle)
+        self.check()
+        self.log.info(f"{len(self.egress)} egress beats, {len(self.command_log)} commands, "
+                      f"model events {dict(self.expected.counters)}")
+
+    # REGISTERS
+    async def read(self, name_or_address, error=False):
+        return await self.apb.read(regs.address(name_or_address), prot=PRIVILEGED, error_expected=error)
+
+    async def write(self, name_or_address, value, error=False, prot=PRIVILEGED):
+        await self.apb.write(regs.address(name_or_address), value, prot=prot, error_expected=error)
+
+
+async def setup(dut, seed, **options):
+    tb = Testbench(dut, seed, **options)
+    await tb.start()
+    return tb
+
+
+__all__ = ["TEST_TIMEOUT_US", "Testbench", "TestFailure", "field", "scale", "setup", "unsigned"]
