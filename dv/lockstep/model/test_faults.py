@@ -2,7 +2,7 @@ import random
 
 import pytest
 
-from uk_ls_model import RESYNC, ROLLBACK, STOP_REPLAY, STOP_ROLLBACK_LIMIT, STOP_TOO_FEW, Fault, Program, Settings, run
+from uk_ls_model import RESYNC, ROLLBACK, STOP_REPLAY, STOP_ROLLBACK_LIMIT, STOP_TOO_FEW, Beat, Fault, Program, Settings, run
 from uk_ls_model import faults as kinds
 from uk_ls_model.schedules import random_schedule
 
@@ -186,4 +186,30 @@ def test_random_schedule_two_live(seed):
                 Fault(2, kinds.NO_ACK, request=1)]
     result = run(program, retire_c + random_schedule(rng, program, live=2, first_epoch=2), Settings(rollback_limit=8))
     assert result.live == (True, True, False)
+    assert result.egress == program.stream(1)
+
+
+# FRAMING
+def test_marker_inside_packet_in_every_replica_stops():
+    program = Program(seed=31, epochs=5)
+    items = program.epoch(2)
+    broken = list(items)
+    broken[-2] = Beat(items[-2].data, 0, items[-2].dest, items[-2].user)
+    program.patch(2, broken)
+    result = run(program, settings=Settings(rollback_limit=2))
+    assert result.stopped == STOP_ROLLBACK_LIMIT
+    assert result.counters["rollback"] == 2
+    assert result.egress == program.stream(1, 1) + broken[:-1]
+
+
+def test_packet_over_length_limit_in_every_replica_stops():
+    program = Program(seed=32, epochs=4, packets=(1, 1), beats=(257, 257))
+    result = run(program, settings=Settings(rollback_limit=1))
+    assert result.stopped == STOP_ROLLBACK_LIMIT
+    assert result.egress == program.data_beats(1)[:256]
+
+
+def test_packet_at_length_limit_passes():
+    program = Program(seed=33, epochs=4, packets=(1, 1), beats=(256, 256))
+    result = run(program)
     assert result.egress == program.stream(1)

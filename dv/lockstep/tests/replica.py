@@ -17,7 +17,7 @@ class Replica:
     """
 
     def __init__(self, tb, index, program, faults, gap_cycles, jitter=0.0, jitter_cycles=(1, 4),
-                 ack_delay=(2, 6)):
+                 ack_delay=(2, 6), eager=False):
         self.tb = tb
         self.index = index
         self.program = program
@@ -39,6 +39,8 @@ class Replica:
         self.first_valid = {}  # sent serial -> cycle tvalid rose
         self.commands = []  # (cycle, kind, epoch, source)
         self.halted = False  # a test may hold the replica back
+        self.budget = None  # beats the replica may still start, None for no limit
+        self.eager = eager  # first beat in the cycle acknowledge falls
 
     # STREAM
     def drive(self, accepted):
@@ -51,7 +53,7 @@ class Replica:
             self.beat = None
         if self.beat is not None:
             return self.beat
-        if self.state != RUNNING or self.halted:
+        if self.state != RUNNING or self.halted or self.budget == 0:
             return None
         if self.idle:
             self.idle -= 1
@@ -67,7 +69,10 @@ class Replica:
             self.idle = self.tb.random.randint(*self.jitter_cycles) - 1
             return None
         self.beat = token
-        self.first_valid[self.sent] = self.tb.cycle
+        if self.budget is not None:
+            self.budget -= 1
+        # The first edge that samples the beat is the next one.
+        self.first_valid[self.sent] = self.tb.cycle + 1
         return token
 
     # HANDSHAKE
@@ -92,7 +97,7 @@ class Replica:
             if not request:
                 self.acknowledge = 0
                 self.countdown = self.stream.restart_delay
-                self.state = RESTARTING
+                self.state = RUNNING if self.eager and not self.countdown else RESTARTING
         elif self.state == RESTARTING:
             self.countdown -= 1
             if self.countdown <= 0:
@@ -106,9 +111,11 @@ class Replica:
     def _restore(self):
         command, epoch, source = self.command
         rollback = command == self.tb.command_code("rollback")
-        program_epoch = self.tb.program_epoch(epoch)
-        owner = self if rollback else self.tb.replicas[source]
-        if program_epoch is None or program_epoch not in owner.checkpoints:
+        owner = self if rollback else self.tb.replicas[source % len(self.tb.replicas)]
+        program_epoch = self.program.program_epoch(epoch, near=self.stream.epoch)
+        if self.beat is not None:
+            self.tb.error(f"replica {self.index}: beat still not taken at its restore")
+        if program_epoch not in owner.checkpoints:
             self.tb.error(f"replica {self.index}: {'rollback' if rollback else 'resync'} to epoch {epoch}, "
                           f"which replica {owner.index} has no checkpoint of")
             program_epoch = max(owner.checkpoints, default=-1)

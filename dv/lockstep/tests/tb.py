@@ -55,7 +55,7 @@ class Testbench:
 
     def __init__(self, dut, seed, program=None, faults=(), settings=None, epochs=8, tready=1.0,
                  jitter=0.0, ack_delay=(2, 6), gap_cycles=3 * SKEW_LIMIT, skew_limit=SKEW_LIMIT,
-                 ack_timeout=ACK_TIMEOUT):
+                 ack_timeout=ACK_TIMEOUT, eager=False):
         self.dut = dut
         self.log = dut._log
         self.random = random.Random(seed)
@@ -66,7 +66,8 @@ class Testbench:
         self.ack_timeout = ack_timeout
         self.model = Lockstep(self.program, self.faults, self.settings)
         self.expected = self.model.run()
-        self.replicas = [Replica(self, index, self.program, self.faults, gap_cycles, jitter, ack_delay=ack_delay)
+        self.replicas = [Replica(self, index, self.program, self.faults, gap_cycles, jitter, ack_delay=ack_delay,
+                                 eager=eager)
                          for index in range(NUM_REPLICAS)]
         self.cycle = 0
         self.in_reset = False
@@ -110,9 +111,6 @@ class Testbench:
 
     def command_name(self, code):
         return {value: key for key, value in COMMAND_CODES.items()}.get(code, f"code {code}")
-
-    def program_epoch(self, block_epoch):
-        return self.expected.epoch_map.get(block_epoch)
 
     def signal(self, name):
         return getattr(self.dut, self.ports[name])
@@ -320,6 +318,10 @@ class Testbench:
                       f"model events {dict(self.expected.counters)}")
 
     # REGISTERS
+    async def check_registers(self):
+        """Status, sets, checkpoint and counters against the model."""
+        await regs.check_status(self)
+
     async def read(self, name_or_address, error=False):
         return await self.apb.read(regs.address(name_or_address), prot=PRIVILEGED, error_expected=error)
 
@@ -333,4 +335,17 @@ async def setup(dut, seed, **options):
     return tb
 
 
-__all__ = ["TEST_TIMEOUT_US", "Testbench", "TestFailure", "field", "scale", "setup", "unsigned"]
+
+
+
+# SHARED CHECKS
+def assert_fault_free(tb, first=1):
+    """The egress is the program's own stream from epoch first, the fault-free run."""
+    reference = tb.program.stream(first)
+    assert tb.expected.egress == reference, "model egress differs from the fault-free stream"
+    assert [beat.stored() for beat in tb.egress] == [beat.stored() for beat in reference], (
+        f"egress of {len(tb.egress)} beats differs from the fault-free stream of {len(reference)}")
+
+
+def commands_seen(tb):
+    return [(replica, kind) for _, replica, kind, _, _ in tb.command_log]

@@ -107,7 +107,7 @@ def classify(heads, insync, timed_out):
 
 
 def framing_error(beat):
-    return bool(beat.marker and not beat.last)
+    return bool(beat.framing or (beat.marker and not beat.last))
 
 
 class Lockstep:

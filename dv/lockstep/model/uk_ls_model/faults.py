@@ -1,7 +1,7 @@
 from collections import Counter
 from dataclasses import dataclass
 
-from .stream import Beat
+from .stream import MAX_PACKET_BEATS, Beat
 
 # FAULT KINDS
 CORRUPT_BEAT = "corrupt_beat"
@@ -76,6 +76,20 @@ class ReplicaStream:
         self.gap_taken = set()
         self.extra_taken = set()
         self.pending_extra = None
+        self.in_packet = False
+        self.packet_beats = 0
+
+    def restart_framing(self):
+        self.in_packet = False
+        self.packet_beats = 0
+
+    def _framed(self, beat):
+        """The beat as the ingress pushes it, with its framing check."""
+        if beat.marker:
+            bad = not beat.last or self.in_packet
+        else:
+            bad = self.packet_beats + 1 > MAX_PACKET_BEATS
+        return beat.flagged() if bad else beat
 
     def _faults(self, kind, epoch, offset):
         return [fault for fault in self.faults
@@ -93,7 +107,7 @@ class ReplicaStream:
             position = (self.epoch, self.offset)
             extra = self._faults(EXTRA_BEAT, *position)
             if extra and position not in self.extra_taken:
-                self.pending = Beat(extra[0].value & 0xFFFFFFFF, 1, 0, 0, 0)
+                self.pending = self._framed(Beat(extra[0].value & 0xFFFFFFFF, 1, 0, 0, 0))
                 self.pending_extra = position
                 return self.pending
             if position in self.program.long_gaps and position not in self.gap_taken:
@@ -114,18 +128,21 @@ class ReplicaStream:
                     beat = beat.corrupted(fault.value, fault.field)
                 if self._faults(FRAMING, *position):
                     beat = Beat(beat.data, 0, beat.dest, beat.user, 1)
-            self.pending = beat
-            return beat
+            self.pending = self._framed(beat)
+            return self.pending
 
     def pop(self):
         token = self.peek()
         position = (self.epoch, self.offset)
         self.pending = None
+        if token in (Token.STUCK, Token.END):
+            raise ValueError(f"replica {self.index}: pop with no beat ({token})")
         if token == Token.GAP:
             self.gap_taken.add(position)
-        elif token in (Token.STUCK, Token.END):
-            raise ValueError(f"replica {self.index}: pop with no beat ({token})")
-        elif self.pending_extra == position:
+            self.pending_extra = None
+            return token
+        self._count(token)
+        if self.pending_extra == position:
             self.extra_taken.add(position)
         else:
             self.offset += 1
@@ -133,6 +150,13 @@ class ReplicaStream:
                 self.epoch, self.offset = self.epoch + 1, 0
         self.pending_extra = None
         return token
+
+    def _count(self, beat):
+        if beat.framing or beat.marker:
+            self.restart_framing()
+        else:
+            self.packet_beats = 0 if beat.last else self.packet_beats + 1
+            self.in_packet = not beat.last
 
     def skip_to_marker(self):
         """Discard up to the next marker, as an ingress does after reset; stops on a stall."""
@@ -143,6 +167,9 @@ class ReplicaStream:
             if token == Token.GAP or not token.marker or not token.last:
                 self.pop()
                 continue
+            # The framing state restarts while the ingress is unaligned.
+            self.restart_framing()
+            self.pending = None
             return
 
     # HANDSHAKE

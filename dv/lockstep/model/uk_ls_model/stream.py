@@ -1,6 +1,6 @@
 import random
 import zlib
-from dataclasses import dataclass, replace
+from dataclasses import dataclass, field, replace
 
 DATA_WIDTH = 32
 DEST_WIDTH = 6
@@ -17,6 +17,7 @@ class Beat:
     dest: int = 0
     user: int = 0
     marker: int = 0
+    framing: int = field(default=0, compare=False)  # flagged by the ingress, never on the bus
 
     @property
     def tuser(self):
@@ -34,6 +35,9 @@ class Beat:
         widths = {"data": DATA_WIDTH, "last": 1, "dest": DEST_WIDTH, "user": USER_WIDTH}
         value = getattr(self, field) ^ (mask & ((1 << widths[field]) - 1))
         return replace(self, **{field: value})
+
+    def flagged(self):
+        return replace(self, framing=1)
 
 
 def marker(signature, dest=0, user=0):
@@ -76,6 +80,10 @@ class Program:
             items.append(marker(signature << EPOCH_WIDTH | self.checkpoint(number)))
             self._cache[number] = items
         return self._cache[number]
+
+    def patch(self, number, items):
+        """Replace the content of one epoch, the marker included."""
+        self._cache[number] = list(items)
 
     def checkpoint(self, number):
         """Checkpoint number that the marker of program epoch number carries."""

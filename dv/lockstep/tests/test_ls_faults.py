@@ -1,0 +1,99 @@
+import cocotb
+
+from tb import TEST_TIMEOUT_US, assert_fault_free, commands_seen, setup
+from uk_ls_model import Beat, Fault, Program
+from uk_ls_model import faults as kinds
+
+
+async def single_fault(dut, seed, fault, program=None):
+    tb = await setup(dut, seed=seed, faults=[fault], program=program)
+    await tb.finish()
+    assert_fault_free(tb)
+    resyncs = [command for command in tb.command_log if command[1] == fault.replica]
+    assert commands_seen(tb) == [(fault.replica, "resync")], f"commands {tb.command_log}"
+    # Resynced at the commit that closes the faulty epoch, from a healthy source.
+    _, _, _, epoch, source = resyncs[0]
+    assert epoch == tb.program.checkpoint(fault.epoch)
+    assert source != fault.replica
+    await tb.check_registers()
+    return tb
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_corrupted_beat(dut):
+    await single_fault(dut, 201, Fault(1, kinds.CORRUPT_BEAT, epoch=4, offset=3, value=0x0001_0000))
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_corrupted_marker_signature(dut):
+    await single_fault(dut, 202, Fault(2, kinds.CORRUPT_MARKER, epoch=3, value=0x0100_0000))
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_corrupted_marker_checkpoint(dut):
+    await single_fault(dut, 203, Fault(0, kinds.CORRUPT_MARKER, epoch=5, value=0x0000_0001))
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_missing_beat(dut):
+    await single_fault(dut, 204, Fault(0, kinds.MISSING_BEAT, epoch=2, offset=1))
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_stall_past_skew_limit(dut):
+    await single_fault(dut, 205, Fault(2, kinds.STALL, epoch=5, offset=0))
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_marker_without_last(dut):
+    await single_fault(dut, 206, Fault(1, kinds.FRAMING, epoch=3, offset=2))
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_marker_inside_packet(dut):
+    # Every replica sends its marker after a beat without last, so the framing error is the
+    # only difference: all three heads differ, every rollback repeats it, and the block
+    # stops at the rollback limit.
+    program = Program(207, 6)
+    items = program.epoch(3)
+    broken = list(items)
+    broken[-2] = Beat(items[-2].data, 0, items[-2].dest, items[-2].user)
+    program.patch(3, broken)
+    tb = await setup(dut, seed=207, program=program)
+    assert tb.expected.stopped == "rollback_limit"
+    await tb.finish()
+    await tb.check_registers()
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_packet_over_length_limit(dut):
+    # 257 beats of one packet in every replica is a framing error in each: all three differ,
+    # every rollback repeats it and the block stops at the rollback limit.
+    program = Program(208, 4, packets=(1, 1), beats=(257, 257))
+    tb = await setup(dut, seed=208, program=program)
+    assert tb.expected.stopped == "rollback_limit"
+    await tb.finish(limit=40000)
+    await tb.check_registers()
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_no_acknowledge_resync(dut):
+    faults = [Fault(2, kinds.CORRUPT_BEAT, epoch=2, offset=0), Fault(2, kinds.NO_ACK, request=0),
+              Fault(2, kinds.NO_ACK, request=1)]
+    tb = await setup(dut, seed=209, faults=faults)
+    await tb.finish()
+    assert_fault_free(tb)
+    assert commands_seen(tb) == [(2, "resync"), (2, "resync")]
+    assert tb.expected.live == (True, True, False)
+    await tb.check_registers()
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_no_acknowledge_rollback(dut):
+    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1),
+              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2), Fault(2, kinds.NO_ACK, request=0)]
+    tb = await setup(dut, seed=210, faults=faults)
+    await tb.finish()
+    assert_fault_free(tb)
+    assert tb.expected.live == (True, True, False)
+    await tb.check_registers()
