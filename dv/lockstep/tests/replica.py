@@ -78,15 +78,14 @@ class Replica:
     # HANDSHAKE
     def control(self, request, command, epoch, source):
         """Called once per edge with the controller's request; returns acknowledge."""
-        if self.state == RUNNING:
-            if request and not self.request_seen:
-                self.commands.append((self.tb.cycle, command, epoch, source))
-                self.command = (command, epoch, source)
-                restore = self.tb.command_code("rollback")
-                refuse = not self.stream.request("rollback" if command == restore else "resync",
-                                                 source_faulty=command != restore and source in self.bad_sources)
-                self.state = REFUSING if refuse else RESTORING
-                self.countdown = self.tb.random.randint(*self.ack_delay)
+        if self.state in (RUNNING, RESTARTING) and request and not self.request_seen:
+            self.commands.append((self.tb.cycle, command, epoch, source))
+            self.command = (command, epoch, source)
+            rollback = command == self.tb.command_code("rollback")
+            refuse = not self.stream.request("rollback" if rollback else "resync",
+                                             source_faulty=not rollback and source in self.bad_sources)
+            self.state = REFUSING if refuse else RESTORING
+            self.countdown = self.tb.random.randint(*self.ack_delay)
         elif self.state == RESTORING:
             self.countdown -= 1
             if self.countdown <= 0:

@@ -8,6 +8,7 @@ from .controller import (
     STOP_ROLLBACK_LIMIT,
     STOP_TOO_FEW,
     Command,
+    Record,
     Event,
     Lockstep,
     ModelUndefined,
@@ -21,6 +22,6 @@ from .stream import Beat, Program, from_bus, marker
 
 __all__ = [
     "AGREED", "LONE", "RESYNC", "ROLLBACK", "SPLIT", "STOP_REPLAY", "STOP_ROLLBACK_LIMIT", "STOP_TOO_FEW",
-    "Beat", "Command", "Event", "Fault", "Lockstep", "ModelUndefined", "Program", "ReplicaStream", "Result",
+    "Beat", "Command", "Record", "Event", "Fault", "Lockstep", "ModelUndefined", "Program", "ReplicaStream", "Result",
     "Settings", "Token", "classify", "from_bus", "marker", "run",
 ]

@@ -10,15 +10,40 @@ NUM_REPLICAS = 3
 ROLLBACK = "rollback"
 RESYNC = "resync"
 
-# STOP REASONS
+# STOP REASONS, AS IN STATUS
+STOP_NONE = None
 STOP_REPLAY = "replay_mismatch"
 STOP_ROLLBACK_LIMIT = "rollback_limit"
 STOP_TOO_FEW = "too_few_live"
+STOP_CODES = {STOP_NONE: 0, STOP_REPLAY: 1, STOP_ROLLBACK_LIMIT: 2, STOP_TOO_FEW: 3}
+
+# CONTROLLER STATES, AS IN STATUS
+STATE_ALIGN = 0
+STATE_RUN = 1
+STATE_STOPPED = 4
 
 # VOTE OUTCOMES
 AGREED = "agreed"
 SPLIT = "split"
 LONE = "lone"
+
+# RECORD CODES
+DISSENT_DIFFERS = 0
+DISSENT_TIMEOUT = 1
+DISSENT_FRAMING = 2
+DISSENT_LONE = 3
+SPLIT_DIFFER = 0
+SPLIT_TOO_FEW = 1
+SPLIT_OVERFLOW = 2
+
+# INTERRUPT BITS
+IRQ_STOP = 0
+IRQ_DISSENT = 1
+IRQ_ROLLBACK = 2
+IRQ_RESYNC = 3
+IRQ_RETIRE = 4
+IRQ_MISMATCH = 5
+IRQ_FIRST_COMMIT = 8
 
 
 class ModelUndefined(Exception):
@@ -27,7 +52,7 @@ class ModelUndefined(Exception):
 
 @dataclass
 class Settings:
-    """Register settings that change what the controller does at transaction level."""
+    """Active configuration that changes what the controller does at transaction level."""
 
     epoch_limit: int = 1020
     rollback_limit: int = 4
@@ -54,18 +79,38 @@ class Event:
 
 
 @dataclass
+class Record:
+    code: int
+    replica: int
+    offset: int
+    epoch: int
+
+    def value(self):
+        return 1 << 31 | self.code << 28 | (self.replica or 0) << 26 | (self.offset & 0x3FF) << 16 | self.epoch & 0xFFFF
+
+
+@dataclass
 class Result:
     egress: list = field(default_factory=list)
     commands: list = field(default_factory=list)
     events: list = field(default_factory=list)
     counters: Counter = field(default_factory=Counter)
+    records: dict = field(default_factory=dict)  # DISSENT, SPLIT, MISMATCH -> Record
+    irq: int = 0
     stopped: str = None
+    stop_reason: str = None  # kept until the next stop
     stop_epoch: int = None
     stop_offset: int = None
     live: tuple = ()
     insync: tuple = ()
+    pending: tuple = ()
+    score: tuple = ()
+    state: int = STATE_ALIGN
+    synchronized: bool = False
+    halted: bool = False
     committed_epoch: int = None
-    epoch_map: dict = field(default_factory=dict)  # block epoch -> program epoch of its marker
+    release_count: int = 0
+    epoch_map: dict = field(default_factory=dict)  # checkpoint number -> program epoch of its marker
 
     def commands_to(self, replica):
         return [command for command in self.commands if command.replica == replica]
@@ -74,40 +119,36 @@ class Result:
         return [event for event in self.events if event.kind == kind]
 
 
+def framing_error(beat):
+    return bool(beat.framing or (beat.marker and not beat.last))
+
+
 def classify(heads, insync, timed_out):
     """One row of the voting table.
 
     heads maps each in-sync replica that has a head to its beat, timed_out holds the in-sync
-    replicas without one whose skew timer expired. Returns the outcome, the agreed beat, the
+    replicas without one whose timer expired. Returns the outcome, the agreed beat, the
     agreeing replicas and the replicas that leave sync.
     """
     groups = {}
     for replica, beat in heads.items():
-        key = beat.key() if not framing_error(beat) else ("framing", replica)
+        key = ("framing", replica) if framing_error(beat) else beat.key()
         groups.setdefault(key, []).append(replica)
     largest = max(groups.values(), key=len)
     count = len(insync)
-    if count == 3:
-        if len(heads) == 3:
-            if len(largest) == 3:
-                return AGREED, heads[largest[0]], set(largest), set()
-            if len(largest) == 2:
-                return AGREED, heads[largest[0]], set(largest), set(heads) - set(largest)
-            return SPLIT, None, set(), set()
-        if len(heads) == 2:
-            if len(largest) == 2:
-                return AGREED, heads[largest[0]], set(largest), set(timed_out)
-            return SPLIT, None, set(), set()
-        return LONE, None, set(), set(heads)
-    if count == 2:
-        if len(heads) == 2 and len(largest) == 2:
+    if count == 3 and len(heads) == 3:
+        if len(largest) == 3:
             return AGREED, heads[largest[0]], set(largest), set()
+        if len(largest) == 2:
+            return AGREED, heads[largest[0]], set(largest), set(heads) - set(largest)
         return SPLIT, None, set(), set()
+    if len(heads) == 2 and count in (2, 3):
+        if len(largest) == 2:
+            return AGREED, heads[largest[0]], set(largest), set(timed_out)
+        return SPLIT, None, set(), set()
+    if len(heads) == 1 and count == 3:
+        return LONE, None, set(), set(heads)
     return SPLIT, None, set(), set()
-
-
-def framing_error(beat):
-    return bool(beat.framing or (beat.marker and not beat.last))
 
 
 class Lockstep:
@@ -125,20 +166,19 @@ class Lockstep:
         self.bad_sources = {fault.replica for fault in faults if fault.kind == BAD_SOURCE}
         self.result = Result()
         self.live = [True] * NUM_REPLICAS
-        self.readmitted = [False] * NUM_REPLICAS
+        self.pending = [False] * NUM_REPLICAS
         self.insync = [False] * NUM_REPLICAS
-        self.dissents = [0] * NUM_REPLICAS
-        self.dissented_this_epoch = [False] * NUM_REPLICAS
-        self.packet_length = [0] * NUM_REPLICAS
+        self.score = [0] * NUM_REPLICAS
         self.synchronized = False
-        self.committed = None  # block epoch number
+        self.committed = None  # checkpoint number
         self.committed_program = None  # program epoch of that marker
         self.buffer = []  # stored beats of the open epoch, the reference for replay
         self.write = 0
         self.released = 0
         self.rollback_streak = 0
         self.stopped = None
-        self._begin_sync()
+        self.halted = False
+        self._align()
 
     # HELPERS
     def event(self, kind, replica=None, offset=None):
@@ -147,13 +187,19 @@ class Lockstep:
         if replica is not None:
             self.result.counters[(kind, replica)] += 1
 
+    def irq(self, bit):
+        self.result.irq |= 1 << bit
+
+    def record_epoch(self):
+        return self.committed if self.committed is not None else 0
+
     def live_set(self):
         return [r for r in range(NUM_REPLICAS) if self.live[r]]
 
     def insync_set(self):
         return [r for r in range(NUM_REPLICAS) if self.live[r] and self.insync[r]]
 
-    def _begin_sync(self):
+    def _align(self):
         self.synchronized = False
         for replica in self.live_set():
             self.insync[replica] = True
@@ -168,7 +214,9 @@ class Lockstep:
             for replica in self.insync_set():
                 self.streams[replica].skip_to_marker()
         insync = self.insync_set()
-        if len(self.live_set()) == 1 and self.settings.single_allowed and insync:
+        if not insync:
+            return False
+        if self.synchronized and len(self.live_set()) == 1 and self.settings.single_allowed:
             return self._single(insync[0])
         tokens = {replica: self.streams[replica].peek() for replica in insync}
         heads = {replica: token for replica, token in tokens.items() if isinstance(token, Beat)}
@@ -179,19 +227,28 @@ class Lockstep:
             return bool(gaps)
         timed_out = [replica for replica in insync if replica not in heads]
         outcome, beat, agreeing, leaving = classify(heads, insync, timed_out)
-        if outcome == SPLIT:
-            for replica in heads:
-                self.streams[replica].pop()
-            self._split()
-            return True
         for replica in heads:
             self.streams[replica].pop()
-        for replica in leaving:
-            self._leave_sync(replica, timeout=replica in timed_out)
+        if outcome == SPLIT:
+            self._split(SPLIT_TOO_FEW if len(heads) == 1 else SPLIT_DIFFER)
+            return True
+        if outcome == AGREED and not beat.marker and self.write >= self.settings.epoch_limit:
+            self.event("overflow", offset=self.write)
+            self._split(SPLIT_OVERFLOW)
+            return True
+        for replica in sorted(leaving):
+            if replica in timed_out:
+                code = DISSENT_TIMEOUT
+            elif outcome == LONE:
+                code = DISSENT_LONE
+            elif framing_error(heads[replica]):
+                code = DISSENT_FRAMING
+            else:
+                code = DISSENT_DIFFERS
+            self._leave_sync(replica, code)
         if outcome == LONE:
             self.event("lone_discard", next(iter(heads)))
-            return True
-        if beat.marker:
+        elif beat.marker:
             self._commit(sorted(agreeing), beat)
         else:
             self._accept(beat)
@@ -207,59 +264,65 @@ class Lockstep:
         if not isinstance(token, Beat):
             return False
         self.streams[replica].pop()
-        if token.marker and token.last:
+        if framing_error(token):
+            self._split(SPLIT_DIFFER)
+        elif token.marker:
             self._commit([replica], token)
-        elif framing_error(token):
-            self._split()
+        elif self.write >= self.settings.epoch_limit:
+            self.event("overflow", offset=self.write)
+            self._split(SPLIT_OVERFLOW)
         else:
             self._accept(token)
         return True
 
-    def _leave_sync(self, replica, timeout):
+    def _leave_sync(self, replica, code):
         self.insync[replica] = False
-        self.dissented_this_epoch[replica] = True
-        self.event("timeout" if timeout else "dissent", replica)
-        self._count_dissent(replica)
-
-    def _count_dissent(self, replica):
-        self.dissents[replica] += 1
+        self.event("timeout" if code == DISSENT_TIMEOUT else "dissent", replica)
+        self.result.counters[("leave", replica)] += 1
+        offset = self.write
+        self.result.records["DISSENT"] = Record(code, replica, offset, self.record_epoch())
+        self.irq(IRQ_DISSENT)
+        self.score[replica] += 1
         threshold = self.settings.retire_threshold
-        if threshold and self.dissents[replica] >= threshold:
+        if threshold and self.score[replica] >= threshold:
             self._retire(replica)
 
     def _retire(self, replica):
-        if self.live[replica]:
+        if self.live[replica] or self.pending[replica]:
             self.live[replica] = False
+            self.pending[replica] = False
             self.insync[replica] = False
             self.event("retire", replica)
+            self.irq(IRQ_RETIRE)
 
     def _check_live(self):
-        if len(self.live_set()) < 2 and not self.settings.single_allowed:
-            self._stop(STOP_TOO_FEW)
-        elif not self.live_set():
+        live = len(self.live_set())
+        if live < 2 and not (self.settings.single_allowed and live == 1):
             self._stop(STOP_TOO_FEW)
 
     def _stop(self, reason, offset=None):
         if not self.stopped:
             self.stopped = reason
             self.result.stopped = reason
+            self.result.stop_reason = reason
             self.result.stop_epoch = self.committed
             self.result.stop_offset = offset
             self.event("stop", offset=offset)
+            self.irq(IRQ_STOP)
 
     # RELEASE AND REPLAY
+    def _mismatch(self, offset):
+        self.event("replay_mismatch", offset=offset)
+        self.result.records["MISMATCH"] = Record(0, 0, offset, self.record_epoch())
+        self.irq(IRQ_MISMATCH)
+        self.halted = True
+        self._stop(STOP_REPLAY, offset)
+
     def _accept(self, beat):
         offset = self.write
-        if not self.synchronized:
-            raise ModelUndefined("a data beat voted before the first commit")
-        if offset >= self.settings.epoch_limit:
-            self.event("overflow", offset=offset)
-            self._split()
-            return
         if offset < self.released:
             if self.buffer[offset] != beat.stored():
-                self.event("replay_mismatch", offset=offset)
-                self._stop(STOP_REPLAY, offset)
+                self._mismatch(offset)
                 return
             self.result.counters["replay_dropped"] += 1
         else:
@@ -271,110 +334,115 @@ class Lockstep:
 
     def _commit(self, agreeing, marker):
         if self.synchronized and self.write < self.released:
-            # The re-execution ended its epoch before the beats already released.
-            self.event("replay_mismatch", offset=self.write)
-            self._stop(STOP_REPLAY, self.write)
+            self._mismatch(self.write)
             return
-        marker_epoch = self.streams[agreeing[0]].epoch - 1
+        first = not self.synchronized
         self.synchronized = True
         self.committed = marker.data & 0xFFFF
-        self.committed_program = marker_epoch
-        self.result.epoch_map[self.committed] = marker_epoch
+        self.committed_program = self.streams[agreeing[0]].epoch - 1
+        self.result.epoch_map[self.committed] = self.committed_program
         self.buffer, self.write, self.released = [], 0, 0
         self.rollback_streak = 0
         self.event("commit")
+        if first:
+            self.irq(IRQ_FIRST_COMMIT)
         for replica in self.insync_set():
-            if not self.dissented_this_epoch[replica]:
-                self.dissents[replica] = max(0, self.dissents[replica] - 1)
-        self.dissented_this_epoch = [False] * NUM_REPLICAS
-        for replica in range(NUM_REPLICAS):
-            if (self.live[replica] and not self.insync[replica]) or self.readmitted[replica]:
-                self._resync(replica)
+            self.score[replica] = max(0, self.score[replica] - 1)
+        targets = [r for r in range(NUM_REPLICAS) if (self.live[r] and not self.insync[r]) or self.pending[r]]
+        sources = self.insync_set()
+        for target in targets:
+            self._resync(target, sources)
         self._check_live()
 
     # RESYNC AND ROLLBACK
-    def _resync(self, target):
-        sources = [replica for replica in self.insync_set() if replica != target]
-        for attempt, source in enumerate(sources[:2]):
-            faulty = source in self.bad_sources
-            acknowledged = self.streams[target].request("resync", source_faulty=faulty)
-            self.result.commands.append(Command(target, RESYNC, self.committed, source, acknowledged))
+    def _request(self, target, kind, source=0):
+        faulty = kind == RESYNC and source in self.bad_sources
+        acknowledged = self.streams[target].request(kind, source_faulty=faulty)
+        self.result.commands.append(Command(target, kind, self.committed, source, acknowledged))
+        if kind == RESYNC:
             self.event("resync", target)
-            if acknowledged:
-                self._restored(target, rollback=False)
-                self.live[target] = True
-                self.readmitted[target] = False
-                return
+            self.irq(IRQ_RESYNC)
+        if not acknowledged:
             self.event("ack_timeout", target)
-            self._count_dissent(target)
-            if not self.live[target] and not self.readmitted[target]:
+        return acknowledged
+
+    def _resync(self, target, sources):
+        """Resync from the first source, retried once from the second."""
+        for source in [s for s in sources if s != target][:2]:
+            if self._request(target, RESYNC, source):
+                self.streams[target].restore(self.committed_program, rollback=False)
+                self._restored(target)
+                if self.pending[target]:
+                    self.score[target] = 0
+                self.live[target] = True
+                self.pending[target] = False
                 return
-        self.readmitted[target] = False
         self._retire(target)
 
-    def _restored(self, replica, rollback):
+    def _restored(self, replica):
         stream = self.streams[replica]
-        stream.restore(self.committed_program, rollback)
         self.insync[replica] = True
         if stream.restart_delay > self.settings.restart_timeout:
             stream.stuck = True
 
-    def _split(self):
-        self.event("split", offset=self.write)
-        if not self.synchronized:
-            raise ModelUndefined("no two first markers agree")
+    def _split(self, code):
+        offset = self.write
+        self.event("split", offset=offset)
+        self.result.records["SPLIT"] = Record(code, 0, offset, self.record_epoch())
         if self.rollback_streak >= self.settings.rollback_limit:
-            self._stop(STOP_ROLLBACK_LIMIT, self.write)
+            self._stop(STOP_ROLLBACK_LIMIT, offset)
             return
         self.rollback_streak += 1
+        if not self.synchronized:
+            self.event("rollback")
+            self.irq(IRQ_ROLLBACK)
+            self._align()
+            return
         self._rollback()
 
-    def _rollback(self, readmit=()):
+    def _rollback(self, pending=()):
         self.event("rollback")
-        for replica in self.live_set():
-            acknowledged = self.streams[replica].request("rollback")
-            self.result.commands.append(Command(replica, ROLLBACK, self.committed, 0, acknowledged))
-            if acknowledged:
-                self._restored(replica, rollback=True)
+        self.irq(IRQ_ROLLBACK)
+        live = self.live_set()
+        for replica in live:
+            if self._request(replica, ROLLBACK):
+                self.streams[replica].restore(self.committed_program, rollback=True)
+                self._restored(replica)
             else:
-                self.event("ack_timeout", replica)
                 self._retire(replica)
-        for replica in readmit:
-            sources = self.live_set()
-            if not sources:
-                break
-            acknowledged = self.streams[replica].request("resync", source_faulty=sources[0] in self.bad_sources)
-            self.result.commands.append(Command(replica, RESYNC, self.committed, sources[0], acknowledged))
-            if acknowledged:
-                self.live[replica] = True
-                self.readmitted[replica] = False
-                self._restored(replica, rollback=False)
-            else:
-                self.event("ack_timeout", replica)
-        self.dissented_this_epoch = [False] * NUM_REPLICAS
+        for replica in pending:
+            self._resync(replica, live)
         self.write = 0
+        self.halted = False
         self._check_live()
 
     # SOFTWARE
     def readmit(self, replica):
-        if not self.live[replica]:
-            self.readmitted[replica] = True
-            self.dissents[replica] = 0
+        if not self.live[replica] and not self.pending[replica]:
+            self.pending[replica] = True
 
     def restart(self):
         if not self.stopped:
-            raise ModelUndefined("restart while running")
+            raise ModelUndefined("restart while running is refused")
         self.stopped = None
         self.result.stopped = None
         self.rollback_streak = 0
-        readmit = [replica for replica in range(NUM_REPLICAS) if self.readmitted[replica]]
-        if not self.synchronized:
-            for replica in readmit:
+        pending = [replica for replica in range(NUM_REPLICAS) if self.pending[replica]]
+        if not self.synchronized or not self.live_set():
+            for replica in pending:
                 self.live[replica] = True
-                self.readmitted[replica] = False
-            self._begin_sync()
+                self.pending[replica] = False
+            if self.synchronized:
+                self.released = 0
+                self.buffer = []
+            self.write = 0
+            self.halted = False
+            self.event("rollback")
+            self.irq(IRQ_ROLLBACK)
+            self._align()
+            self._check_live()
             return
-        self._rollback(readmit)
+        self._rollback(pending)
 
     # RUN
     def run(self, limit=1_000_000):
@@ -383,10 +451,20 @@ class Lockstep:
                 break
         else:
             raise RuntimeError("model did not settle")
-        self.result.live = tuple(self.live)
-        self.result.insync = tuple(self.insync_set())
-        self.result.committed_epoch = self.committed
-        return self.result
+        result = self.result
+        result.live = tuple(self.live)
+        result.insync = tuple(self.insync_set())
+        result.pending = tuple(self.pending)
+        result.score = tuple(self.score)
+        result.synchronized = self.synchronized
+        result.halted = self.halted
+        result.committed_epoch = self.committed
+        result.release_count = self.released
+        if self.stopped:
+            result.state = STATE_STOPPED
+        else:
+            result.state = STATE_RUN if self.synchronized else STATE_ALIGN
+        return result
 
 
 def run(program, faults=(), settings=None, **options):
