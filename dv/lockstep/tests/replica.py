@@ -40,6 +40,7 @@ class Replica:
         self.commands = []  # (cycle, kind, epoch, source)
         self.halted = False  # a test may hold the replica back
         self.budget = None  # beats the replica may still start, None for no limit
+        self.hold_epoch = None  # program epoch the replica waits in front of
         self.eager = eager  # first beat in the cycle acknowledge falls
 
     # STREAM
@@ -54,6 +55,8 @@ class Replica:
         if self.beat is not None:
             return self.beat
         if self.state != RUNNING or self.halted or self.budget == 0:
+            return None
+        if self.hold_epoch is not None and self.position >= (self.hold_epoch, 0):
             return None
         if self.idle:
             self.idle -= 1

@@ -74,6 +74,8 @@ class Testbench:
         self.reset_release_cycle = None
         self.errors = []
         self.cycle_hooks = []
+        self.counter_totals = {}  # counters read since the last reset, which each read clears
+        self.records_exact = True  # cleared where a record's reason depends on timing
 
         # egress
         self.tready_probability = tready
@@ -168,6 +170,8 @@ class Testbench:
         self.egress_pending = False
         self.packet_open = False
         self.command_index = [0] * NUM_REPLICAS
+        self.counter_totals = {}
+        self.records_exact = False
         self.model = Lockstep(self.program, self.faults, self.settings, positions, attempts, requests)
         self.expected = self.model.run()
         self.log.info(f"reset at positions {positions}, first commit at program epoch "

@@ -445,6 +445,15 @@ class Lockstep:
         self._rollback(pending)
 
     # RUN
+    def run_to_commit(self, program_epoch, limit=1_000_000):
+        """Vote until the marker of program_epoch has committed, or nothing more happens."""
+        for _ in range(limit):
+            if self.committed_program is not None and self.committed_program >= program_epoch:
+                return True
+            if not self.step():
+                return False
+        raise RuntimeError("model did not settle")
+
     def run(self, limit=1_000_000):
         for _ in range(limit):
             if not self.step():
