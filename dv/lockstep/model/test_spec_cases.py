@@ -146,3 +146,31 @@ def test_states():
     stream = program()
     assert run(stream).state == STATE_RUN
     assert Lockstep(stream).result.state == STATE_ALIGN
+
+
+# PROTOCOL NOTE COUNTEREXAMPLES
+def test_ls2_first_markers_an_epoch_apart_align():
+    # C stalls before its first marker, B offers a copy of the marker before it.
+    stream = program(packets=(3, 4))
+    faults = [Fault(2, kinds.STALL, epoch=0, offset=0), Fault(1, kinds.EXTRA_MARKER, epoch=0, offset=2)]
+    result = run(stream, faults, Settings(rollback_limit=1))
+    assert result.stopped is None
+    assert result.counters["rollback"] == 0
+    assert [(c.replica, c.kind, c.epoch) for c in result.commands] == [(2, RESYNC, stream.checkpoint(0))]
+    assert result.egress == stream.stream(1)
+
+
+def test_ls3_restart_resyncs_readmitted_after_the_rollback():
+    stream = program()
+    faults = [Fault(2, kinds.CORRUPT_BEAT, epoch=1, offset=0), Fault(2, kinds.NO_ACK, request=0),
+              Fault(2, kinds.NO_ACK, request=1),
+              Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2),
+              Fault(0, kinds.NO_ACK, request=0), Fault(1, kinds.SLOW_ACK, request=1, delay=300)]
+    model = Lockstep(stream, faults)
+    result = model.run()
+    assert result.stopped == STOP_TOO_FEW and result.live == (False, True, False)
+    model.readmit(2)
+    model.restart()
+    result = model.run()
+    assert result.stopped is None and result.live == (False, True, True)
+    assert result.egress == stream.stream(1)

@@ -94,16 +94,22 @@ async def check_status(tb):
     if score != score_value(expected):
         tb.error(f"SCORE {score:#x}, model {score_value(expected):#x}")
     for name, value in counter_values(expected).items():
+        if name in tb.unchecked:
+            tb.log.info(f"{name} not checked: {tb.unchecked[name]}")
+            continue
         tb.counter_totals[name] = tb.counter_totals.get(name, 0) + await tb.read(name)
         if tb.counter_totals[name] != value:
             tb.error(f"{name} totals {tb.counter_totals[name]} since reset, model {value}")
     if tb.records_exact:
         for name, value in record_values(expected).items():
+            if name in tb.unchecked:
+                tb.log.info(f"{name} not checked: {tb.unchecked[name]}")
+                continue
             seen = await tb.read(name)
             if seen != value:
                 tb.error(f"{name} {seen:#010x}, model {value:#010x}")
     irq = await tb.read("IRQ_STATUS")
-    if irq != expected.irq and tb.records_exact:
+    if irq != expected.irq and tb.records_exact and "IRQ_STATUS" not in tb.unchecked:
         tb.error(f"IRQ_STATUS {irq:#x}, model {expected.irq:#x}")
     enable = await tb.read("IRQ_ENABLE")
     level = int(tb.dut.irq_o.value)

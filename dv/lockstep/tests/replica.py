@@ -88,10 +88,15 @@ class Replica:
             refuse = not self.stream.request("rollback" if rollback else "resync",
                                              source_faulty=not rollback and source in self.bad_sources)
             self.state = REFUSING if refuse else RESTORING
-            self.countdown = self.tb.random.randint(*self.ack_delay)
+            delay = self.stream.ack_delay
+            self.countdown = delay if delay is not None else self.tb.random.randint(*self.ack_delay)
         elif self.state == RESTORING:
             self.countdown -= 1
-            if self.countdown <= 0:
+            # A resync copies the source's state, which it cannot do while the source is
+            # itself restoring.
+            source = self.tb.replicas[self.command[2] % len(self.tb.replicas)]
+            copying = self.command[0] != self.tb.command_code("rollback")
+            if self.countdown <= 0 and not (copying and source.state in (RESTORING, ACKNOWLEDGED)):
                 self._restore()
                 self.acknowledge = 1
                 self.state = ACKNOWLEDGED

@@ -76,6 +76,7 @@ class Testbench:
         self.cycle_hooks = []
         self.counter_totals = {}  # counters read since the last reset, which each read clears
         self.records_exact = True  # cleared where a record's reason depends on timing
+        self.unchecked = {}  # register name -> reason it is left out of the status check
 
         # egress
         self.tready_probability = tready

@@ -227,6 +227,8 @@ class Lockstep:
             return bool(gaps)
         timed_out = [replica for replica in insync if replica not in heads]
         outcome, beat, agreeing, leaving = classify(heads, insync, timed_out)
+        if outcome == SPLIT and not self.synchronized and self._drop_older_markers(heads):
+            return True
         for replica in heads:
             self.streams[replica].pop()
         if outcome == SPLIT:
@@ -254,6 +256,26 @@ class Lockstep:
             self._accept(beat)
         if not self.stopped:
             self._check_live()
+        return True
+
+    def _drop_older_markers(self, heads):
+        """Before the first commit, heads of an older checkpoint are dropped and seek on.
+
+        The protocol note's rule for first markers that are an epoch apart: only the older
+        heads go, the newer ones stay, and nothing counts as a rollback.
+        """
+        numbers = {replica: beat.data & 0xFFFF for replica, beat in heads.items()
+                   if beat.marker and not framing_error(beat)}
+        if len(numbers) != len(heads) or len(set(numbers.values())) < 2:
+            return False
+        span = 1 << 16
+        newest = next(number for number in numbers.values()
+                      if all((number - other) % span < span // 2 for other in numbers.values()))
+        for replica, number in numbers.items():
+            if number != newest:
+                self.streams[replica].pop()
+                self.streams[replica].skip_to_marker()
+        self.event("older_marker_dropped")
         return True
 
     def _single(self, replica):

@@ -8,14 +8,16 @@ CORRUPT_BEAT = "corrupt_beat"
 CORRUPT_MARKER = "corrupt_marker"
 MISSING_BEAT = "missing_beat"
 EXTRA_BEAT = "extra_beat"
+EXTRA_MARKER = "extra_marker"  # a copy of the previous epoch's marker before the beat
 STALL = "stall"  # stops before the beat until the next request
 FRAMING = "framing"  # the beat turns into a marker without last
 NO_ACK = "no_ack"  # never acknowledges the request
 BAD_SOURCE = "bad_source"  # a resync from this replica never completes at its target
 SLOW_RESTART = "slow_restart"  # first beat after the restore comes late
+SLOW_ACK = "slow_ack"  # acknowledges the request after `delay` cycles
 
-STREAM_KINDS = (CORRUPT_BEAT, CORRUPT_MARKER, MISSING_BEAT, EXTRA_BEAT, STALL, FRAMING)
-COMMAND_KINDS = (NO_ACK, SLOW_RESTART)
+STREAM_KINDS = (CORRUPT_BEAT, CORRUPT_MARKER, MISSING_BEAT, EXTRA_BEAT, EXTRA_MARKER, STALL, FRAMING)
+COMMAND_KINDS = (NO_ACK, SLOW_RESTART, SLOW_ACK)
 ALL_KINDS = STREAM_KINDS + COMMAND_KINDS + (BAD_SOURCE,)
 
 
@@ -67,6 +69,7 @@ class ReplicaStream:
         self.attempts = Counter(attempts or {})  # program epoch -> rollbacks to just before it
         self.requests = 0
         self.restart_delay = 0
+        self.ack_delay = None
         self.seek(position)
 
     def seek(self, position):
@@ -108,6 +111,10 @@ class ReplicaStream:
             extra = self._faults(EXTRA_BEAT, *position)
             if extra and position not in self.extra_taken:
                 self.pending = self._framed(Beat(extra[0].value & 0xFFFFFFFF, 1, 0, 0, 0))
+                self.pending_extra = position
+                return self.pending
+            if self._faults(EXTRA_MARKER, *position) and position not in self.extra_taken:
+                self.pending = self._framed(self.program.epoch(self.epoch - 1)[-1])
                 self.pending_extra = position
                 return self.pending
             if position in self.program.long_gaps and position not in self.gap_taken:
@@ -183,6 +190,8 @@ class ReplicaStream:
             return False
         delays = [fault.delay for fault in self.faults if fault.kind == SLOW_RESTART and fault.request == number]
         self.restart_delay = max(delays, default=0)
+        delays = [fault.delay for fault in self.faults if fault.kind == SLOW_ACK and fault.request == number]
+        self.ack_delay = max(delays) if delays else None
         return True
 
     def restore(self, program_epoch, rollback):
