@@ -77,6 +77,7 @@ class Testbench:
         self.counter_totals = {}  # counters read since the last reset, which each read clears
         self.records_exact = True  # cleared where a record's reason depends on timing
         self.unchecked = {}  # register name -> reason it is left out of the status check
+        self.first_open = None  # edges from the release to the first tready and pready, when watched
 
         # egress
         self.tready_probability = tready
@@ -193,16 +194,28 @@ class Testbench:
         valid_port = self.signal("out_tvalid")
         request_port = self.signal("request")
         pready_port = getattr(dut, PORTS["apb"]["pready"])
+        irq_port = dut.irq_o
         offered = [None] * NUM_REPLICAS
         while True:
             await RisingEdge(dut.clk_i)
             self.cycle += 1
             ready = unsigned(ready_port)
-            after_reset = self.reset_release_cycle is not None and self.cycle - self.reset_release_cycle in (0, 1)
-            if (self.in_reset or after_reset) and ready:
-                self.error(f"ingress tready {ready:#x} in reset or the first cycle after it")
-            if (self.in_reset or after_reset) and unsigned(pready_port):
-                self.error("pready high in reset or the first cycle after it")
+            pready = unsigned(pready_port)
+            # Ports are closed up to the 3rd edge after the release, sampled here at the
+            # edges numbered 0, 1 and 2 from reset_release_cycle.
+            since = None if self.reset_release_cycle is None else self.cycle - self.reset_release_cycle
+            closed = self.in_reset or since in (0, 1, 2)
+            if closed and ready:
+                self.error(f"ingress tready {ready:#x} in reset or before the 3rd edge after it")
+            if closed and pready:
+                self.error("pready high in reset or before the 3rd edge after it")
+            if self.in_reset and unsigned(irq_port):
+                self.error("irq_o high in reset")
+            if not closed and self.first_open is not None:
+                if ready and self.first_open[0] is None:
+                    self.first_open[0] = since
+                if pready and self.first_open[1] is None:
+                    self.first_open[1] = since
             for hook in list(self.cycle_hooks):
                 hook(self.cycle)
 

@@ -21,11 +21,17 @@ async def test_ls_reset_access_first_cycle(dut):
     dut.rst_ni.value = 1
     tb.in_reset = False
     tb.reset_release_cycle = tb.cycle + 1
+    tb.first_open = [None, None]
     tb.release()
     value = await read
     expected = regs.reset_value(regs.FIRST_READ)
     assert value == expected, f"{regs.FIRST_READ} read {value:#x} in the first access, reset value {expected:#x}"
-    tb.log.info(f"first APB read done {tb.cycle - tb.reset_release_cycle} cycles after the release")
+    await tb.cycles(4)
+    tb.log.info(f"tready and pready first high at edges {tb.first_open} after the release (edge 0 the first)")
+    # The cycle after the 3rd edge (edge 2 here) accepts both. An aligning ingress has
+    # tready high, and pready is high in an access phase, which this read may reach later.
+    assert tb.first_open[0] == 3, f"tready first high at edge {tb.first_open[0]}, the interface note says 3"
+    assert tb.first_open[1] is not None and tb.first_open[1] >= 3
     await tb.finish()
     assert_fault_free(tb)
 
