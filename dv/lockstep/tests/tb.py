@@ -367,3 +367,14 @@ def assert_fault_free(tb, first=1):
 
 def commands_seen(tb):
     return [(replica, kind) for _, replica, kind, _, _ in tb.command_log]
+
+
+async def check_stopped_ports(tb, cycles=50):
+    """In the stopped state every ingress holds tready low and no request is raised."""
+    for _ in range(cycles):
+        await RisingEdge(tb.dut.clk_i)
+        ready = unsigned(tb.signal("in_tready"))
+        request = unsigned(tb.signal("request"))
+        if ready or request:
+            tb.error(f"stopped, yet tready {ready:#x} and request {request:#x}")
+    tb.check()

@@ -1,7 +1,7 @@
 import cocotb
 
-from tb import TEST_TIMEOUT_US, assert_fault_free, commands_seen, setup
-from uk_ls_model import Beat, Fault, Program
+from tb import TEST_TIMEOUT_US, assert_fault_free, check_stopped_ports, commands_seen, setup
+from uk_ls_model import Beat, Fault, Program, Settings
 from uk_ls_model import faults as kinds
 
 
@@ -96,4 +96,19 @@ async def test_ls_fault_no_acknowledge_rollback(dut):
     await tb.finish()
     assert_fault_free(tb)
     assert tb.expected.live == (True, True, False)
+    await tb.check_registers()
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_epoch_overflow(dut):
+    # Epochs of 24 beats against an epoch limit of 20: the 21st agreed beat overflows,
+    # which is a split in which nobody leaves sync, and every re-execution overflows again
+    # until the rollback limit stops the controller with the sink back-pressured.
+    program = Program(211, 5, packets=(3, 3), beats=(8, 8))
+    settings = Settings(epoch_limit=20, rollback_limit=2, restart_timeout=300)
+    tb = await setup(dut, seed=211, program=program, settings=settings, tready=0.3)
+    assert tb.expected.stopped == "rollback_limit"
+    assert tb.expected.egress == program.data_beats(1)[:20]
+    await tb.finish()
+    await check_stopped_ports(tb)
     await tb.check_registers()

@@ -50,10 +50,11 @@ async def test_ls_start_marker_skew(dut):
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_ls_restart_readmit(dut):
     # LS-3: C retired, then A and B split and A never answers the rollback, so B alone
-    # stops the block. C is readmitted and the block restarted while B is slow to answer
-    # its rollback. C's resync from B must wait for B's restore, and C must come back.
+    # stops the block. C is readmitted and the block restarted, and B answers its
+    # rollback in the last cycle of the timeout. C's resync copies B's restored state, so
+    # it can complete only after B's rollback, and C must come back.
     faults = RETIRE_C + SPLIT_AB + [Fault(0, kinds.NO_ACK, request=0),
-                                    Fault(1, kinds.SLOW_ACK, request=1, delay=ACK_TIMEOUT - 40)]
+                                    Fault(1, kinds.SLOW_ACK, request=1, delay=ACK_TIMEOUT - 2)]
     program = Program(803, 8, packets=(2, 4))
     tb = await setup(dut, seed=803, program=program, faults=faults)
     assert tb.expected.stopped == "too_few_live" and tb.expected.live == (False, True, False)

@@ -1,7 +1,7 @@
 import cocotb
 
 import registers as regs
-from tb import TEST_TIMEOUT_US, assert_fault_free, commands_seen, setup
+from tb import TEST_TIMEOUT_US, assert_fault_free, check_stopped_ports, commands_seen, setup
 from uk_ls_model import Fault, Program, Settings
 from uk_ls_model import faults as kinds
 
@@ -18,7 +18,9 @@ async def test_ls_lr1_every_stored_field_kept(dut):
     program = Program(301, 6, packets=(2, 4))
     tb = await setup(dut, seed=301, program=program, faults=faults)
     assert tb.expected.stopped == "replay_mismatch"
+    tb.tready_probability = 0.3
     await tb.finish()
+    await check_stopped_ports(tb)
     assert tb.egress[-1].dest == program.data_beats(3)[1].dest ^ 0x20
     await tb.check_registers()
 
@@ -80,9 +82,8 @@ async def test_ls_lr4_restart_brings_back_three(dut):
     tb.model.restart()
     tb.expected = tb.model.run()
     assert tb.expected.stopped is None and tb.expected.live == (True, True, True)
-    await regs.readmit(tb, 1)
-    await regs.readmit(tb, 2)
-    await regs.restart(tb)
+    # One write readmits both and restarts, readmitting first.
+    await tb.write("COMMAND", 1 << 8 | 1 << 2 | 1 << 1)
     await tb.finish()
     assert_fault_free(tb)
     await tb.check_registers()

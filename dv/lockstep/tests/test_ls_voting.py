@@ -112,3 +112,17 @@ async def test_ls_vote_every_field_compared(dut):
     assert_fault_free(tb)
     assert commands_seen(tb) == [(0, "resync"), (1, "resync"), (2, "resync"), (0, "resync")]
     await tb.check_registers()
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_vote_two_of_two_equal(dut):
+    # C disagrees on the first marker and never answers its resyncs, so it is retired and
+    # every later beat is voted by A and B alone.
+    faults = [Fault(2, kinds.CORRUPT_MARKER, epoch=0, value=1 << 20), Fault(2, kinds.NO_ACK, request=0),
+              Fault(2, kinds.NO_ACK, request=1)]
+    tb = await setup(dut, seed=111, faults=faults)
+    assert tb.expected.live == (True, True, False)
+    await tb.finish()
+    assert_fault_free(tb)
+    assert commands_seen(tb) == [(2, "resync"), (2, "resync")]
+    await tb.check_registers()
