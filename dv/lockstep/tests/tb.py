@@ -14,7 +14,7 @@ from uk_ls_model import Lockstep, Program, Settings, from_bus  # noqa: E402
 from uk_ls_model.stream import DATA_WIDTH, DEST_WIDTH, USER_WIDTH  # noqa: E402
 
 from ports import PORTS, COMMAND_CODES  # noqa: E402
-from replica import RUNNING, Replica  # noqa: E402
+from replica import RESTORING, RUNNING, Replica  # noqa: E402
 import registers as regs  # noqa: E402
 
 CLOCK_PERIOD_PS = 12500
@@ -152,20 +152,28 @@ class Testbench:
     async def configure(self):
         await regs.configure(self, self.settings, self.skew_limit, self.ack_timeout)
 
-    async def reset(self, cycles=4):
-        """Reset the block alone in mid-traffic; the replicas run on and the model restarts from them."""
-        await self.quiet_handshakes()
+    async def reset(self, cycles=4, quiet=True):
+        """Reset the block alone in mid-traffic; the replicas run on and the model restarts from them.
+
+        With quiet set the reset waits until no handshake is under way. Otherwise a replica
+        caught restoring finishes its restore, and the model takes its state from then.
+        """
+        if quiet:
+            await self.quiet_handshakes()
         await FallingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 0
         self.in_reset = True
         await self.cycles(cycles)
         await FallingEdge(self.dut.clk_i)
-        positions = [replica.position for replica in self.replicas]
-        attempts = [dict(replica.stream.attempts) for replica in self.replicas]
-        requests = [replica.stream.requests for replica in self.replicas]
+        states = [None if replica.state == RESTORING else self._replica_state(replica) for replica in self.replicas]
         self.dut.rst_ni.value = 1
         self.in_reset = False
         self.reset_release_cycle = self.cycle + 1
+        while None in states:
+            await RisingEdge(self.dut.clk_i)
+            states = [state or (None if replica.state == RESTORING else self._replica_state(replica))
+                      for state, replica in zip(states, self.replicas)]
+        positions, attempts, requests = zip(*states)
         self._check_prefix()
         self.egress_before_reset.append(list(self.egress))
         self.egress, self.egress_cycles, self.egress_valid_rise = [], [], []
@@ -174,10 +182,15 @@ class Testbench:
         self.command_index = [0] * NUM_REPLICAS
         self.counter_totals = {}
         self.records_exact = False
-        self.model = Lockstep(self.program, self.faults, self.settings, positions, attempts, requests)
+        self.model = Lockstep(self.program, self.faults, self.settings, list(positions), list(attempts),
+                              list(requests))
         self.expected = self.model.run()
         self.log.info(f"reset at positions {positions}, first commit at program epoch "
                       f"{sorted(self.expected.epoch_map.items())[:1]}")
+
+    @staticmethod
+    def _replica_state(replica):
+        return replica.position, dict(replica.stream.attempts), replica.stream.requests
 
     async def quiet_handshakes(self):
         while any(self.requests) or any(replica.state != RUNNING for replica in self.replicas):

@@ -3,6 +3,8 @@ from cocotb.triggers import FallingEdge
 
 import registers as regs
 from tb import TEST_TIMEOUT_US, Testbench, assert_fault_free, setup
+from uk_ls_model import Fault
+from uk_ls_model import faults as kinds
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -58,3 +60,21 @@ async def test_ls_reset_during_handshake_free_traffic(dut):
     await tb.finish()
     first = min(tb.expected.epoch_map.values())
     assert tb.expected.egress == tb.program.stream(first + 1)
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_reset_during_rollback_handshake(dut):
+    # A and B split and every replica is asked to roll back. The block alone is reset while
+    # the requests are high: each replica finishes its restore on its own, and the block
+    # aligns on their next markers.
+    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2)]
+    tb = await setup(dut, seed=604, faults=faults, ack_delay=(20, 30))
+    while not any(tb.requests):
+        await tb.cycles(1)
+    await tb.cycles(3)
+    await tb.reset(cycles=3, quiet=False)
+    await tb.configure()
+    await tb.finish()
+    first = min(tb.expected.epoch_map.values())
+    assert tb.expected.egress == tb.program.stream(first + 1)
+    await tb.check_registers()
