@@ -213,3 +213,12 @@ def test_packet_at_length_limit_passes():
     program = Program(seed=33, epochs=4, packets=(1, 1), beats=(256, 256))
     result = run(program)
     assert result.egress == program.stream(1)
+
+
+def test_acknowledge_held_high_retires_at_rollback(program):
+    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1),
+              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2), Fault(2, kinds.HELD_ACK, request=0)]
+    result = run(program, faults)
+    assert result.live == (True, True, False)
+    assert result.counters[("retire", 2)] == 1
+    assert result.egress == reference(program)

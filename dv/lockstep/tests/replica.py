@@ -101,7 +101,7 @@ class Replica:
                 self.acknowledge = 1
                 self.state = ACKNOWLEDGED
         elif self.state == ACKNOWLEDGED:
-            if not request:
+            if not request and not self.stream.held_ack:
                 self.acknowledge = 0
                 self.countdown = self.stream.restart_delay
                 self.state = RUNNING if self.eager and not self.countdown else RESTARTING

@@ -112,3 +112,17 @@ async def test_ls_fault_epoch_overflow(dut):
     await tb.finish()
     await check_stopped_ports(tb)
     await tb.check_registers()
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_fault_acknowledge_held_high(dut):
+    # A and B split, and C answers its rollback but never lowers acknowledge: the release
+    # phase times out and C is retired, while A and B go on.
+    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1),
+              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2), Fault(2, kinds.HELD_ACK, request=0)]
+    tb = await setup(dut, seed=212, faults=faults)
+    assert tb.expected.live == (True, True, False)
+    await tb.finish()
+    assert_fault_free(tb)
+    assert sorted(commands_seen(tb)) == [(0, "rollback"), (1, "rollback"), (2, "rollback")]
+    await tb.check_registers()

@@ -427,10 +427,11 @@ class Lockstep:
         self.irq(IRQ_ROLLBACK)
         live = self.live_set()
         for replica in live:
-            if self._request(replica, ROLLBACK):
+            if self._request(replica, ROLLBACK) and not self.streams[replica].held_ack:
                 self.streams[replica].restore(self.committed_program, rollback=True)
                 self._restored(replica)
             else:
+                # An acknowledge that never falls times out the release phase.
                 self._retire(replica)
         for replica in pending:
             self._resync(replica, live)

@@ -15,9 +15,10 @@ NO_ACK = "no_ack"  # never acknowledges the request
 BAD_SOURCE = "bad_source"  # a resync from this replica never completes at its target
 SLOW_RESTART = "slow_restart"  # first beat after the restore comes late
 SLOW_ACK = "slow_ack"  # acknowledges the request after `delay` cycles
+HELD_ACK = "held_ack"  # acknowledges the request and never lowers acknowledge again
 
 STREAM_KINDS = (CORRUPT_BEAT, CORRUPT_MARKER, MISSING_BEAT, EXTRA_BEAT, EXTRA_MARKER, STALL, FRAMING)
-COMMAND_KINDS = (NO_ACK, SLOW_RESTART, SLOW_ACK)
+COMMAND_KINDS = (NO_ACK, SLOW_RESTART, SLOW_ACK, HELD_ACK)
 ALL_KINDS = STREAM_KINDS + COMMAND_KINDS + (BAD_SOURCE,)
 
 
@@ -70,6 +71,7 @@ class ReplicaStream:
         self.requests = 0
         self.restart_delay = 0
         self.ack_delay = None
+        self.held_ack = False
         self.seek(position)
 
     def seek(self, position):
@@ -192,6 +194,7 @@ class ReplicaStream:
         self.restart_delay = max(delays, default=0)
         delays = [fault.delay for fault in self.faults if fault.kind == SLOW_ACK and fault.request == number]
         self.ack_delay = max(delays) if delays else None
+        self.held_ack = any(fault.kind == HELD_ACK and fault.request == number for fault in self.faults)
         return True
 
     def restore(self, program_epoch, rollback):
