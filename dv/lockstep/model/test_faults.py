@@ -2,9 +2,20 @@ import random
 
 import pytest
 
-from uk_ls_model import RESYNC, ROLLBACK, STOP_REPLAY, STOP_ROLLBACK_LIMIT, STOP_TOO_FEW, Beat, Fault, Program, Settings, run
+from uk_ls_model import (
+    RESYNC,
+    ROLLBACK,
+    STOP_REPLAY,
+    STOP_ROLLBACK_LIMIT,
+    STOP_TOO_FEW,
+    Beat,
+    Fault,
+    Program,
+    Settings,
+    run,
+)
 from uk_ls_model import faults as kinds
-from uk_ls_model.schedules import random_schedule
+from uk_ls_model.schedules import random_schedule, split
 
 EPOCHS = 8
 
@@ -72,8 +83,7 @@ def test_no_acknowledge_on_rollback_retires(program):
 
 # TWO LIVE REPLICAS THAT DISAGREE, OR A SPLIT OF THREE
 def test_split_of_three_rolls_back_exactly_once(program):
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=4, offset=3, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=4, offset=3, value=2)]
+    faults = split(4, 3)
     result = run(program, faults)
     assert result.egress == reference(program)
     assert [c.kind for c in result.commands] == [ROLLBACK] * 3
@@ -216,8 +226,7 @@ def test_packet_at_length_limit_passes():
 
 
 def test_acknowledge_held_high_retires_at_rollback(program):
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2), Fault(2, kinds.HELD_ACK, request=0)]
+    faults = [*split(3, 1), Fault(2, kinds.HELD_ACK, request=0)]
     result = run(program, faults)
     assert result.live == (True, True, False)
     assert result.counters[("retire", 2)] == 1

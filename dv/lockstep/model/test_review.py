@@ -2,6 +2,7 @@ import pytest
 
 from uk_ls_model import RESYNC, ROLLBACK, STOP_REPLAY, STOP_TOO_FEW, Fault, Lockstep, Program, Settings, run
 from uk_ls_model import faults as kinds
+from uk_ls_model.schedules import split
 
 EPOCHS = 8
 
@@ -18,8 +19,7 @@ def test_lr1_replay_compares_every_stored_field(program, field):
     # an offset already released.
     faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1, field=field),
               Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1, field=field),
-              Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=2)]
+              *split(3, 2)]
     result = run(program, faults)
     right = program.data_beats(3)[1]
     assert result.stopped == STOP_REPLAY
@@ -50,8 +50,7 @@ def test_lr4_restart_resyncs_readmitted(program):
     # C is retired at its first resync, B at a rollback; A alone stops the block.
     faults = [Fault(2, kinds.CORRUPT_BEAT, epoch=1, offset=0), Fault(2, kinds.NO_ACK, request=0),
               Fault(2, kinds.NO_ACK, request=1),
-              Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=2), Fault(1, kinds.NO_ACK, request=0)]
+              *split(3, 2), Fault(1, kinds.NO_ACK, request=0)]
     model = Lockstep(program, faults)
     result = model.run()
     assert result.stopped == STOP_TOO_FEW

@@ -1,5 +1,6 @@
-from uk_ls_model import RESYNC, ROLLBACK, STOP_ROLLBACK_LIMIT, STOP_TOO_FEW, Fault, Lockstep, Program, Settings, run
+from uk_ls_model import RESYNC, STOP_ROLLBACK_LIMIT, STOP_TOO_FEW, Fault, Lockstep, Program, Settings, run
 from uk_ls_model import faults as kinds
+from uk_ls_model.schedules import split
 from uk_ls_model.controller import (
     DISSENT_DIFFERS,
     DISSENT_FRAMING,
@@ -22,7 +23,8 @@ def program(seed=41, **options):
 
 def test_split_in_alignment_aligns_again():
     stream = program()
-    faults = [Fault(0, kinds.CORRUPT_MARKER, epoch=0, value=1 << 16), Fault(1, kinds.CORRUPT_MARKER, epoch=0, value=2 << 16)]
+    faults = [Fault(0, kinds.CORRUPT_MARKER, epoch=0, value=1 << 16),
+              Fault(1, kinds.CORRUPT_MARKER, epoch=0, value=2 << 16)]
     result = run(stream, faults)
     assert result.commands == []
     assert result.counters["rollback"] == 1
@@ -77,7 +79,7 @@ def test_split_records():
     faults = [Fault(2, kinds.CORRUPT_BEAT, epoch=3, offset=0), Fault(1, kinds.STALL, epoch=3, offset=2)]
     result = run(stream, faults)
     assert result.records["SPLIT"].code == SPLIT_TOO_FEW
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2)]
+    faults = split(3, 1)
     result = run(stream, faults)
     assert (result.records["SPLIT"].code, result.records["SPLIT"].offset) == (SPLIT_DIFFER, 1)
 
@@ -127,7 +129,7 @@ def test_readmit_is_resynced_at_next_commit():
 
 def test_restart_with_no_live_replica_aligns_again():
     stream = program()
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2),
+    faults = [*split(3, 1),
               Fault(0, kinds.NO_ACK, request=0), Fault(1, kinds.NO_ACK, request=0), Fault(2, kinds.NO_ACK, request=0)]
     model = Lockstep(stream, faults)
     result = model.run()
@@ -164,7 +166,7 @@ def test_ls3_restart_resyncs_readmitted_after_the_rollback():
     stream = program()
     faults = [Fault(2, kinds.CORRUPT_BEAT, epoch=1, offset=0), Fault(2, kinds.NO_ACK, request=0),
               Fault(2, kinds.NO_ACK, request=1),
-              Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2),
+              *split(3, 1),
               Fault(0, kinds.NO_ACK, request=0), Fault(1, kinds.SLOW_ACK, request=1, delay=300)]
     model = Lockstep(stream, faults)
     result = model.run()

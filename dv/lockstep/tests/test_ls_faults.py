@@ -3,6 +3,7 @@ import cocotb
 from tb import TEST_TIMEOUT_US, assert_fault_free, check_stopped_ports, commands_seen, setup
 from uk_ls_model import Beat, Fault, Program, Settings
 from uk_ls_model import faults as kinds
+from uk_ls_model.schedules import split
 
 
 async def single_fault(dut, seed, fault, program=None):
@@ -90,8 +91,7 @@ async def test_ls_fault_no_acknowledge_resync(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_ls_fault_no_acknowledge_rollback(dut):
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2), Fault(2, kinds.NO_ACK, request=0)]
+    faults = [*split(3, 1), Fault(2, kinds.NO_ACK, request=0)]
     tb = await setup(dut, seed=210, faults=faults)
     await tb.finish()
     assert_fault_free(tb)
@@ -118,8 +118,7 @@ async def test_ls_fault_epoch_overflow(dut):
 async def test_ls_fault_acknowledge_held_high(dut):
     # A and B split, and C answers its rollback but never lowers acknowledge: the release
     # phase times out and C is retired, while A and B go on.
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2), Fault(2, kinds.HELD_ACK, request=0)]
+    faults = [*split(3, 1), Fault(2, kinds.HELD_ACK, request=0)]
     tb = await setup(dut, seed=212, faults=faults)
     assert tb.expected.live == (True, True, False)
     await tb.finish()

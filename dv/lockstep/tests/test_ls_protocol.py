@@ -4,12 +4,13 @@ import registers as regs
 from tb import ACK_TIMEOUT, TEST_TIMEOUT_US, assert_fault_free, commands_seen, setup
 from uk_ls_model import Fault, Program
 from uk_ls_model import faults as kinds
+from uk_ls_model.schedules import split
 
 # C disagrees on its first data beat and never answers either resync, so it is retired.
 RETIRE_C = [Fault(2, kinds.CORRUPT_BEAT, epoch=1, offset=0), Fault(2, kinds.NO_ACK, request=0),
             Fault(2, kinds.NO_ACK, request=1)]
 # A and B split at offset 1 of epoch 3.
-SPLIT_AB = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2)]
+SPLIT_AB = split(3, 1)
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")

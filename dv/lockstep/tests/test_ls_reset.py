@@ -5,6 +5,7 @@ import registers as regs
 from tb import TEST_TIMEOUT_US, Testbench, assert_fault_free, setup
 from uk_ls_model import Fault
 from uk_ls_model import faults as kinds
+from uk_ls_model.schedules import split
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -67,7 +68,7 @@ async def test_ls_reset_during_rollback_handshake(dut):
     # A and B split and every replica is asked to roll back. The block alone is reset while
     # the requests are high: each replica finishes its restore on its own, and the block
     # aligns on their next markers.
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2)]
+    faults = split(3, 1)
     tb = await setup(dut, seed=604, faults=faults, ack_delay=(20, 30))
     while not any(tb.requests):
         await tb.cycles(1)

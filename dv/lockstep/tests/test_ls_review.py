@@ -4,6 +4,7 @@ import registers as regs
 from tb import TEST_TIMEOUT_US, assert_fault_free, check_stopped_ports, commands_seen, setup
 from uk_ls_model import Fault, Program, Settings
 from uk_ls_model import faults as kinds
+from uk_ls_model.schedules import split
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -13,8 +14,7 @@ async def test_ls_lr1_every_stored_field_kept(dut):
     # offset must stop the block with a replay mismatch, so dest is stored and compared.
     faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=0x20, field="dest"),
               Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=0x20, field="dest"),
-              Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=2)]
+              *split(3, 2)]
     program = Program(301, 6, packets=(2, 4))
     tb = await setup(dut, seed=301, program=program, faults=faults)
     assert tb.expected.stopped == "replay_mismatch"
@@ -53,7 +53,7 @@ async def test_ls_lr2_slow_restart_past_restart_timeout(dut):
 async def test_ls_lr3_first_beat_with_falling_acknowledge(dut):
     # Every replica presents its first beat in the cycle its acknowledge falls, after a
     # rollback and after a resync.
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=2, offset=1, value=1), Fault(1, kinds.CORRUPT_BEAT, epoch=2, offset=1, value=2),
+    faults = [*split(2, 1),
               Fault(2, kinds.CORRUPT_BEAT, epoch=4, offset=0)]
     tb = await setup(dut, seed=304, faults=faults, eager=True, ack_delay=(1, 1))
     await tb.finish()
@@ -68,8 +68,7 @@ async def test_ls_lr4_restart_brings_back_three(dut):
     # unanswered, and A alone stops the block. Software readmits B and C and restarts.
     faults = [Fault(2, kinds.CORRUPT_BEAT, epoch=1, offset=0), Fault(2, kinds.NO_ACK, request=0),
               Fault(2, kinds.NO_ACK, request=1),
-              Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=2, value=2), Fault(1, kinds.NO_ACK, request=0)]
+              *split(3, 2), Fault(1, kinds.NO_ACK, request=0)]
     program = Program(305, 8, packets=(2, 4))
     tb = await setup(dut, seed=305, program=program, faults=faults)
     assert tb.expected.stopped == "too_few_live"

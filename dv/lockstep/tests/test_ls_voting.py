@@ -3,6 +3,7 @@ import cocotb
 from tb import TEST_TIMEOUT_US, assert_fault_free, commands_seen, setup
 from uk_ls_model import Fault, Program, Settings
 from uk_ls_model import faults as kinds
+from uk_ls_model.schedules import split
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -25,8 +26,7 @@ async def test_ls_vote_two_equal_one_dissent(dut):
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_ls_vote_three_different_split(dut):
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=3, offset=1, value=2)]
+    faults = split(3, 1)
     tb = await setup(dut, seed=103, faults=faults)
     await tb.finish()
     assert_fault_free(tb)
@@ -91,8 +91,7 @@ async def test_ls_vote_lone_head_of_two_splits(dut):
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_ls_vote_single_replica(dut):
     # B and C never answer the rollback after a split and are retired; A goes on alone.
-    faults = [Fault(0, kinds.CORRUPT_BEAT, epoch=2, offset=0, value=1),
-              Fault(1, kinds.CORRUPT_BEAT, epoch=2, offset=0, value=2),
+    faults = [*split(2, 0),
               Fault(1, kinds.NO_ACK, request=0), Fault(2, kinds.NO_ACK, request=0)]
     tb = await setup(dut, seed=109, faults=faults, settings=Settings(single_allowed=True, restart_timeout=300))
     assert tb.expected.live == (True, False, False)

@@ -50,3 +50,9 @@ def command_faults(rng, requests, rate=0.1):
             if rng.random() < rate:
                 schedule.append(Fault(replica, kinds.NO_ACK, request=number))
     return schedule
+
+
+def split(epoch, offset, replicas=(0, 1)):
+    """Two replicas corrupted differently at one beat, which no pair agrees on."""
+    return [Fault(replica, kinds.CORRUPT_BEAT, epoch=epoch, offset=offset, value=1 << index)
+            for index, replica in enumerate(replicas)]
