@@ -39,9 +39,9 @@ async def test_ls_start_marker_skew(dut):
     program = Program(802, 8, packets=(3, 4), beats=(12, 16))
     faults = [Fault(2, kinds.STALL, epoch=0, offset=0), Fault(1, kinds.EXTRA_MARKER, epoch=0, offset=3)]
     tb = await setup(dut, seed=802, program=program, faults=faults)
+    # Dropping the older first marker is no split: no record, count or interrupt.
     assert tb.expected.stopped is None and tb.expected.counters["rollback"] == 0
-    tb.records_exact = False
-    tb.unchecked["ROLLBACK_COUNT"] = "whether dropping an older first marker counts as an alignment is not specified"
+    assert "SPLIT" not in tb.expected.records
     await tb.finish()
     assert_fault_free(tb)
     assert commands_seen(tb) == [(2, "resync")]
