@@ -138,6 +138,8 @@ class Testbench:
         self.in_reset = False
         self.reset_release_cycle = self.cycle + 1
         if configure:
+            # Only test_ls_reset_access_first_cycle accesses before the ports open.
+            await self.cycles(4)
             await self.configure()
             self.release()
 
@@ -187,6 +189,8 @@ class Testbench:
         self.expected = self.model.run()
         self.log.info(f"reset at positions {positions}, first commit at program epoch "
                       f"{sorted(self.expected.epoch_map.items())[:1]}")
+        while self.cycle - self.reset_release_cycle < 4:
+            await RisingEdge(self.dut.clk_i)
 
     @staticmethod
     def _replica_state(replica):
