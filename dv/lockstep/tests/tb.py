@@ -137,9 +137,9 @@ class Testbench:
         self.dut.rst_ni.value = 1
         self.in_reset = False
         self.reset_release_cycle = self.cycle + 1
+        # Only test_ls_reset_access_first_cycle accesses before the ports open.
+        await self.cycles(4)
         if configure:
-            # Only test_ls_reset_access_first_cycle accesses before the ports open.
-            await self.cycles(4)
             await self.configure()
             self.release()
 
