@@ -106,8 +106,12 @@ cores, against the requirements' targets.
 | j to j+1 mod 64, 16-beat packets, data-packet flits per egress link per cycle (`test_perf`) | at least 0.90 | 0.947 worst link (payload only 0.842) |
 | worst packet over its zero-load latency in that run (`test_perf`) | at most 4 cycles | 3 cycles |
 | cycle-identical delivery in one partition (`test_isolation`) | identical | identical: 0 of 1,667 egress beats of partition 0-15 moved while the others were saturated, reconfigured, firewalled and faulted |
-| recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | 340 cycles for 5 flows (offered 0.59, accepted 0.289 before and 0.279 after) |
-| recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 575 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.254 after) |
+| recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | 279 cycles for 5 flows (offered 0.59, accepted 0.289 before and 0.273 after) |
+| recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 509 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.264 after) |
+
+The two recovery rows were measured again after the registers between units were added,
+with `python dv/run_tests.py --only test_recovery` (same seeds, no coverage). The other
+rows of the table are from the CI run.
 
 The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
 head to first egress beat (`ni_rx_smoke.zero_load_latency`).
