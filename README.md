@@ -110,8 +110,8 @@ cores, against the requirements' targets.
 | recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 509 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.264 after) |
 
 The two recovery rows were measured again after the registers between units were added,
-with `python dv/run_tests.py --only test_recovery` (the test's fixed seeds, without coverage). The other
-rows of the table are from the CI run.
+with `python dv/run_tests.py --only test_recovery` (the test's fixed seeds, without
+coverage). The other rows of the table are from the CI run.
 
 The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
 head to first egress beat (`ni_rx_smoke.zero_load_latency`).
