@@ -174,8 +174,11 @@ drives to many loads across units, with no buffer before placement.
 
 These figures are before placement. The block is not laid out, so whether the buffered
 nets close across the die is not measured. At the 40% utilization of the unit runs, the
-block would need a die of about 12 mm on a side. The stage-m activity
-flags are the path to watch, because they cross the die unregistered.
+block would need a die of about 12 mm on a side.
+
+The figures of this section come from the RTL before the stage-m flags and the watchdog
+limit were launched from registers copied per group of users (Architecture, Signals
+between units). The stitched step has not been run on the RTL since.
 
 Layout
 ======
