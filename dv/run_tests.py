@@ -163,6 +163,7 @@ def main():
             print("0 passed, 1 failed")
             return 1
     build_seconds = time.monotonic() - started
+    build_cpu = runner.cpu_seconds
 
     # The runner hands its own sys.path to the simulator as PYTHONPATH.
     for folder in (MODEL_DIR, TEST_DIR):
@@ -170,6 +171,7 @@ def main():
             sys.path.insert(0, str(folder))
     results = {}
     timings = {}
+    cpu = {}
 
     def run_module(module, names):
         """One simulator process per test module, all on the shared build."""
@@ -180,8 +182,9 @@ def main():
         if results_xml.exists():
             results_xml.unlink()
         (module_dir / "coverage.dat").unlink(missing_ok=True)
+        module_runner = TopRunner()
         try:
-            TopRunner().test(
+            module_runner.test(
                 test_module=module,
                 hdl_toplevel=TOP,
                 hdl_toplevel_lang="verilog",
@@ -201,6 +204,7 @@ def main():
                 print("\n".join(log.read_text(errors="replace").splitlines()[-40:]))
         outcome = parse_results(results_xml, module)
         timings[module] = time.monotonic() - module_started
+        cpu[module] = module_runner.cpu_seconds
         # A test with no result crashed or never ran, so it counts as failed.
         return {f"{module}.{name}": outcome.get(f"{module}.{name}", "FAIL (no result)") for name in names}
 
@@ -213,9 +217,9 @@ def main():
 
     issues = known_issues()
     passed = blocking = known_failed = 0
-    print(f"\nbuild {build_seconds:.0f} s")
+    print(f"\nbuild {build_seconds:.0f} s, {build_cpu:.0f} s CPU")
     for module, seconds in timings.items():
-        print(f"{module}: {seconds:.0f} s")
+        print(f"{module}: {seconds:.0f} s, {cpu[module]:.0f} s CPU")
     for name, verdict in results.items():
         note = f"  (known issue: {issues[name]})" if name in issues else ""
         print(f"{verdict:16} {name}{note}")
@@ -230,8 +234,10 @@ def main():
     for name in stale:
         print(f"known issue now passes, remove it from the list: {name}")
     for name, log, process in unit_runs:
-        process.wait()
+        _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
         log.close()
+        print(f"{name}: {usage.ru_utime + usage.ru_stime:.0f} s CPU")
         text = (ROOT / "build" / f"{name}.log").read_text()
         counts = re.findall(r"^(\d+) passed, (\d+) failed", text, re.MULTILINE)
         if not counts:

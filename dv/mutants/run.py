@@ -23,6 +23,7 @@ from run_units import known_issues  # noqa: E402  tests that fail on the unchang
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 WAIVED = pathlib.Path(__file__).with_name("waived.tsv")
+CPU_SECONDS = {}  # row id: CPU seconds of its build and test
 
 
 # A cocotb test's verdict line, as the simulator prints it
@@ -104,10 +105,24 @@ def run_rows(rows, jobs, timeout):
 
 
 class Finished:
-    def __init__(self, output, returncode, stopped):
+    def __init__(self, output, returncode, stopped, cpu_seconds):
         self.output = output
         self.returncode = returncode
         self.stopped = stopped
+        self.cpu_seconds = cpu_seconds
+
+
+def group_cpu(group):
+    """CPU seconds of the live processes of a process group, with their reaped children."""
+    seconds = 0.0
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            seconds += sum(int(value) for value in fields[11:15]) / os.sysconf("SC_CLK_TCK")
+    return seconds
 
 
 def watch(command, folder, environment, timeout, stop, ignore):
@@ -121,6 +136,7 @@ def watch(command, folder, environment, timeout, stop, ignore):
                                start_new_session=True)
     lines = []
     stopped = []
+    killed_cpu = []
 
     def read():
         for line in process.stdout:
@@ -128,20 +144,29 @@ def watch(command, folder, environment, timeout, stop, ignore):
             failed = TEST_FAILED.search(line)
             if stop and failed and not stopped and failed.group(1) not in ignore:
                 stopped.append(failed.group(1))
-                # The simulator is a grandchild, so the whole group goes.
+                # The simulator is a grandchild, so the whole group goes. Its CPU time is
+                # read first, because a killed grandchild is never reaped by this process.
+                killed_cpu.append(group_cpu(process.pid))
                 os.killpg(process.pid, signal.SIGKILL)
 
     reader = threading.Thread(target=read)
     reader.start()
-    try:
-        process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        reader.join()
-        return None
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            reader.join()
+            return None
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
     reader.join()
-    return Finished("".join(lines), process.returncode, stopped[0] if stopped else None)
+    cpu_seconds = killed_cpu[0] if killed_cpu else usage.ru_utime + usage.ru_stime
+    return Finished("".join(lines), process.returncode, stopped[0] if stopped else None, cpu_seconds)
 
 
 def run_one(row, timeout):
@@ -175,6 +200,7 @@ def run_one(row, timeout):
                    stop=not selected, ignore=known_issues())
     if result is None:
         return row["id"], "timeout (no kill)"
+    CPU_SECONDS[row["id"]] = result.cpu_seconds
     if result.stopped:
         (copy / "run.log").write_text(result.output + f"stopped: {result.stopped} failed\n")
         return row["id"], "killed"
@@ -229,7 +255,8 @@ def main():
         verdict, seconds = results[row["id"]]
         if verdict == "survived" and row["id"] in waived:
             verdict = "survived, waived"
-        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{seconds:.0f} s")
+        cpu = CPU_SECONDS.get(row["id"], 0.0)
+        print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}\t{seconds:.0f} s\t{cpu:.0f} s CPU")
         killed += verdict == "killed"
         survived += verdict == "survived"
         other += verdict not in ("killed", "survived", "survived, waived")

@@ -155,7 +155,7 @@ def build(name, coverage):
         runner.make_options = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
         runner.jobs = BUILD_THREADS
     else:
-        runner = cocotb_runner.get_runner("verilator")
+        runner = verilator_hier.CountedVerilator()
         arguments += ["-j", str(BUILD_THREADS)]
     runner.build(sources=sources, hdl_toplevel=spec["toplevel"], build_dir=build_dir,
                  defines=spec["defines"], build_args=arguments, always=True)
@@ -179,9 +179,11 @@ def run_bench(name, coverage=False, testcase=None):
     except (SystemExit, Exception) as error:  # noqa: BLE001
         print(f"{name}: build failed: {error}")
         return [(label, test, "FAIL (no build)") for _, label, test in expected]
+    print(f"{name}: build {runner.cpu_seconds:.0f} s CPU")
 
     verdicts = []
     for run, module, environment, plusargs in spec["runs"]:
+        before = runner.cpu_seconds
         test_dir = build_dir / run
         test_dir.mkdir(parents=True, exist_ok=True)
         results = test_dir / "results.xml"
@@ -198,6 +200,7 @@ def run_bench(name, coverage=False, testcase=None):
                         extra_env={**spec["environment"], **environment})
         except (SystemExit, Exception) as error:  # noqa: BLE001
             print(f"{name}/{run}: simulation did not finish: {error}")
+        print(f"{name}/{run}: tests {runner.cpu_seconds - before:.0f} s CPU")
         outcome = {}
         if results.exists():
             for case in ElementTree.parse(results).iter("testcase"):
@@ -243,7 +246,8 @@ def run_all(names, coverage, jobs):
             text = (logs / f"{name}.log").read_text(errors="replace")
             lines = [line for line in text.splitlines()
                      if re.match(r"(PASS|FAIL)", line) or "known issue" in line
-                     or "build failed" in line or "did not finish" in line]
+                     or "build failed" in line or "did not finish" in line
+                     or line.endswith(" s CPU")]
             print("\n".join(lines))
             totals = re.findall(r"^(\d+) passed, (\d+) failed", text, re.MULTILINE)
             known_line = re.findall(r"^(\d+) known issues failed", text, re.MULTILINE)
