@@ -8,11 +8,13 @@ JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 # Verilator's C++ goes through ccache where it is installed. A mutant changes one module,
-# so its copy recompiles only that module's files; a second build of the box testbench in
-# another folder took 92 s instead of 290 s with 17 of 18 objects from the cache.
+# so its copy under build/mutants recompiles only the files of that module. The runners
+# name the sources relative to the build folder and the base folder is this tree, so the
+# copies' objects hash like the original's.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
