@@ -2,6 +2,7 @@ import cocotb
 from cocotb.handle import Force, Release
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from tb import unsigned
 from uk_model import SECONDARY, Header, Label, insert_bit, path_links, select_path
 
 # FLIT AND RESPONSE BITS
@@ -48,11 +49,6 @@ def with_data(value, data):
     parity = 1 ^ (bin(data & DATA_MASK).count("1") & 1)
     value &= ~((DATA_MASK << FLIT_DATA) | 1)
     return value | (data & DATA_MASK) << FLIT_DATA | parity
-
-
-def unsigned(handle):
-    value = handle.value
-    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
 
 
 # LINKS OF A BOX

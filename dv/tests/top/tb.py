@@ -40,8 +40,15 @@ class TestFailure(AssertionError):
 
 
 def unsigned(handle):
-    value = handle.value
-    return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+    # The bit string is read straight from the simulator, because building a LogicArray
+    # for every read of the 448 fabric links cost more than the simulation. A string
+    # with X or Z goes the usual way and fails there as before.
+    bits = handle._handle.get_signal_val_binstr()
+    try:
+        return int(bits, 2)
+    except ValueError:
+        value = handle.value
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
 
 
 def set_bits(value):
