@@ -101,9 +101,11 @@ formal:
 	  ( failed=0; \
 	    for entry in $$lane; do \
 	      file=$${entry%%:*}; task=$${entry##*:}; run=$(CURDIR)/build/formal/$${file}_$$task; \
-	      sby -f $$file.sby $$task -d $$run > $$run.log 2>&1 \
+	      TIMEFORMAT="%U %S"; \
+	      { time sby -f $$file.sby $$task -d $$run > $$run.log 2>&1; } 2> $$run.cpu \
 	        || { echo "formal: $$entry did not pass"; failed=1; }; \
 	      grep -h "DONE" $$run.log || echo "formal: $$entry gave no result"; \
+	      echo "formal: $$entry $$(awk '{printf "%.0f", $$1 + $$2}' $$run.cpu) s CPU"; \
 	    done; exit $$failed ) & \
 	  pids+=($$!); \
 	done; \
