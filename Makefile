@@ -4,7 +4,6 @@ SHELL := /bin/bash
 PYTHON ?= python3
 VERILATOR ?= verilator
 NUM_PORTS ?= 64
-JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 # Verilator's C++ goes through ccache where it is installed. A mutant changes one module,
@@ -119,7 +118,7 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py
 
 # OpenROAD flow on IHP SG13G2, unit by unit from syn/config.mk and syn/uk_min.sdc (about
 # an hour); the whole block as one netlist was estimated at over ten hours.

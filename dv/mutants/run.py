@@ -234,7 +234,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", action="append", help="only rows of these units")
     parser.add_argument("--only", action="append", help="only these rows, by id")
-    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
+    # Each row's build runs two compiler threads, so half the cores this process may use
+    # (taskset limits them), and two on a two-core machine so that neither idles at the end.
+    parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 

@@ -216,8 +216,7 @@ class Scoreboard:
         return lost, unreported
 
     def drained(self):
-        lost, unreported = self.missing()
-        return not lost and not unreported
+        return not any(self.pending.values()) and not any(self.refusals.values())
 
     def expected_copies(self):
         return sum(len(record.outcome.delivery) for record in self.records)
