@@ -416,3 +416,57 @@ Limits of the harnesses
 
 We did not find out whether the owner-release test bug can lose or misroute a flit, or
 only breaks a strengthening assertion.
+
+CI cost
+=======
+
+``.ci/run`` starts ``make lint``, ``make elab``, ``make formal`` and ``make mutants`` at
+``nice -n 10`` and runs ``make test`` and ``make coverage`` in the foreground. The
+top-level build and the top-level tests are the longest chain of the run, so they get the
+cores first, and the background targets take what the chain leaves idle. Mutants do not
+wait for the top level. The runners take their job counts from the cores the process may
+use (``os.sched_getaffinity``, which ``taskset`` limits):
+
+* the top-level build runs one make job per core, and the test modules one simulator per
+  core, in order of file size;
+* the unit benches run on half the cores, with two compiler threads each;
+* the mutant rows run on two workers or half the cores, whichever is more. The first row
+  of each bench builds alone, and the others take its unchanged objects from ccache;
+* the proofs run in two lanes.
+
+The runners print the CPU time (user and system) of every build, test module, unit bench,
+mutant row and proof, because the CI machines are shared and wall time says little. On
+two free cores a run takes about its total CPU time over two, plus the serial stretches.
+The sources are named relative to the build folder, so a mutant's copy of the tree
+compiles to the same objects as the original except where its line changed.
+
+Nearly all of a top-level test's time is spent in the simulator. In
+``test_perf.test_zero_load_latency`` (1,351 cycles, about 25 s), cProfile counts 1.2 s in
+Python (``COCOTB_ENABLE_PROFILING=1``) and ``perf record`` puts 96% of the samples in the
+simulator, most of them in the input evaluation of the hierarchical blocks (``uk_ni_tx``
+24%, ``uk_box`` 16%). Each block is evaluated on both clock edges and at every change of
+its inputs. The blocks are compiled at ``-O2`` and the parent at ``-O1``.
+
+.. csv-table:: CPU seconds of the CI steps
+   :header: step, CPU (s), measured with
+
+   "top-level build with coverage, C++ of the parent (117 files at ``-O1``, 49 at ``-O0``, runtime and headers)", "870 (655, 159, 56)", compiler calls under ``/usr/bin/time`` (``OBJCACHE``)
+   "top-level build, C++ of the blocks at ``-O1`` (``uk_box``, ``uk_ni_tx``, ``uk_ni_rx``)", "63 (23, 33, 6)", same
+   "top-level build, C++ of the blocks at ``-O2``", 76, ``make -B`` in each block folder
+   "top-level build, verilation and link", about 110, "``/usr/bin/time -v`` on ``run_tests.py --coverage --only test_perf.test_zero_load_latency``, less the above"
+   "``test_perf.test_zero_load_latency``, blocks at ``-O1`` / ``-O2`` (mean of 4 and 5 runs)", 26.7 / 25.1, ``/usr/bin/time`` on ``run_tests.py --coverage --no-build --only ...``
+   "unit bench ``box``, build and tests", 73 + 25, ``run_units.py --coverage --jobs 1``
+   "unit bench ``ni_tx``", 67 + 8, same
+   "unit bench ``box_smoke`` (four runs)", 53 + 4, same
+   "unit bench ``ni_tx_smoke``", 52 + 6, same
+   "unit bench ``fabric_smoke``, build", 591, same
+   reference model tests (``pytest dv/model``), 9, ``/usr/bin/time``
+   ``make lint``, 39, ``/usr/bin/time``
+   ``make elab`` (8 ports), 26, ``/usr/bin/time``
+   "mutant rows of ``uk_box`` (M01 first, then M02 to M07)", "78, then 15 to 40", "``mutants/run.py --unit box --unit part``, empty cache"
+   "mutant rows of ``uk_part_ctl`` (M36 first, then M37 to M40)", "75, then 14 to 21", same
+
+These figures come from one machine whose other cores carried other work (load average
+25 to 42), which inflates CPU time by an unknown amount. The CPU time of each top-level
+test module, of the other unit benches and of each proof was not measured on this
+revision. ``make test`` prints it per module.
