@@ -2,7 +2,7 @@
 """Apply each mutant of mutants.tsv to a copy of the tree and run its test.
 
 Killed: the test fails (its own checks or the cycle watchdog). Survived: it passes.
-A build error or a wall-clock time-out is reported as such and never counts as a kill.
+A build error or a time-out is reported as such and never counts as a kill.
 """
 import argparse
 import csv
@@ -126,7 +126,7 @@ def group_cpu(group):
 
 
 def watch(command, folder, environment, timeout, stop, ignore):
-    """Runs one row's command. Returns None on a time-out.
+    """Runs one row's command. Returns None on a time-out (CPU seconds).
 
     With stop, the first failed test not in ignore ends the run at once, and
     Finished.stopped names it.
@@ -151,17 +151,24 @@ def watch(command, folder, environment, timeout, stop, ignore):
 
     reader = threading.Thread(target=read)
     reader.start()
-    deadline = time.monotonic() + timeout
+    # The limit is on CPU time, because the rows run at a low priority beside the
+    # top-level tests and may wait for a core far longer than they run. A row that hangs
+    # without using the CPU is stopped at six times the limit in wall time.
+    started = time.monotonic()
+    checked = started
     while True:
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
         if pid:
             break
-        if time.monotonic() > deadline:
-            os.killpg(process.pid, signal.SIGKILL)
-            os.wait4(process.pid, 0)
-            process.returncode = -signal.SIGKILL
-            reader.join()
-            return None
+        now = time.monotonic()
+        if now - checked >= 5:
+            checked = now
+            if group_cpu(process.pid) > timeout or now - started > 6 * timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                os.wait4(process.pid, 0)
+                process.returncode = -signal.SIGKILL
+                reader.join()
+                return None
         time.sleep(0.2)
     process.returncode = os.waitstatus_to_exitcode(status)
     reader.join()
@@ -237,7 +244,7 @@ def main():
     # Each row's build runs two compiler threads, so half the cores this process may use
     # (taskset limits them), and two on a two-core machine so that neither idles at the end.
     parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) // 2))
-    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--timeout", type=int, default=1800, help="CPU seconds of one row")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
