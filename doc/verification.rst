@@ -452,7 +452,7 @@ its inputs. The blocks are compiled at ``-O2`` and the parent at ``-O1``.
 
    "top-level build with coverage, C++ of the parent (117 files at ``-O1``, 49 at ``-O0``, runtime and headers)", "870 (655, 159, 56)", compiler calls under ``/usr/bin/time`` (``OBJCACHE``)
    "top-level build, C++ of the blocks at ``-O1`` (``uk_box``, ``uk_ni_tx``, ``uk_ni_rx``)", "63 (23, 33, 6)", same
-   "top-level build, C++ of the blocks at ``-O2``", 76, ``make -B`` in each block folder
+   "top-level build, C++ of the blocks at ``-O2``", "64 (25, 32, 6)", same
    "top-level build, verilation and link", about 110, "``/usr/bin/time -v`` on ``run_tests.py --coverage --only test_perf.test_zero_load_latency``, less the above"
    "``test_perf.test_zero_load_latency``, blocks at ``-O1`` / ``-O2`` (mean of 4 and 5 runs)", 26.7 / 25.1, ``/usr/bin/time`` on ``run_tests.py --coverage --no-build --only ...``
    "unit bench ``box``, build and tests", 73 + 25, ``run_units.py --coverage --jobs 1``

@@ -34,8 +34,8 @@ TEST_JOBS = int(os.environ.get("UK_TEST_JOBS", CORES))
 
 # On an 8-port build -O1 took about three times the compile time of -O0 and ran about
 # seven times faster. Constructors and initial values run once, so they stay at -O0.
-# The blocks are about 60 s of the C++ but take most of the simulation time, and -O2
-# cut the CPU time of test_zero_load_latency by about 6% for 12 s more compile.
+# The blocks are about 60 s of the C++ but take most of the simulation time. At -O2 they
+# compiled in the same time and cut the CPU time of test_zero_load_latency by about 6%.
 MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 BLOCK_MAKE_OPTIONS = ["OPT_FAST=-O2", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
