@@ -459,7 +459,7 @@ its inputs. The blocks are compiled at ``-O2`` and the parent at ``-O1``.
    "unit bench ``ni_tx``", 67 + 8, same
    "unit bench ``box_smoke`` (four runs)", 53 + 4, same
    "unit bench ``ni_tx_smoke``", 52 + 6, same
-   "unit bench ``fabric_smoke``, build", 591, same
+   "unit bench ``fabric_smoke``", 591 + 336, same
    reference model tests (``pytest dv/model``), 9, ``/usr/bin/time``
    ``make lint``, 39, ``/usr/bin/time``
    ``make elab`` (8 ports), 26, ``/usr/bin/time``
