@@ -65,7 +65,7 @@ class CountedVerilator(cocotb_runner.Verilator):
 
 
 class HierarchicalVerilator(CountedVerilator):
-    """Counted runner with a three-step build and without the stock global --public-flat-rw.
+    """Counted runner with a four-step build and without the stock global --public-flat-rw.
 
     The control file in the sources names the blocks (hier_block) and makes public only
     what the tests read or force.
