@@ -70,11 +70,15 @@ def run_rows(rows, jobs, timeout):
     results = {}
     lock = threading.Condition()
 
+    # The first rows go before the others, so that every cold build starts early and no
+    # row waits at the end for the build of its bench.
     def take():
-        for row in pending:
-            if bench_of(row) in built or first[bench_of(row)] == row["id"]:
-                pending.remove(row)
-                return row
+        for ready in (lambda row: first[bench_of(row)] == row["id"],
+                      lambda row: bench_of(row) in built):
+            for row in pending:
+                if ready(row):
+                    pending.remove(row)
+                    return row
         return None
 
     def worker():
