@@ -455,6 +455,7 @@ its inputs. The blocks are compiled at ``-O2`` and the parent at ``-O1``.
    "top-level build, C++ of the blocks at ``-O2``", "64 (25, 32, 6)", same
    "top-level build, verilation and link", about 110, "``/usr/bin/time -v`` on ``run_tests.py --coverage --only test_perf.test_zero_load_latency``, less the above"
    "``test_perf.test_zero_load_latency``, blocks at ``-O1`` / ``-O2`` (mean of 4 and 5 runs)", 26.7 / 25.1, ``/usr/bin/time`` on ``run_tests.py --coverage --no-build --only ...``
+   "``test_fault_events``, 7 tests, 5,974 cycles, blocks at ``-O2``", about 96, "``/proc`` of the simulator, read every 5 s"
    "unit bench ``box``, build and tests", 73 + 25, ``run_units.py --coverage --jobs 1``
    "unit bench ``ni_tx``", 67 + 8, same
    "unit bench ``box_smoke`` (four runs)", 53 + 4, same
@@ -467,6 +468,7 @@ its inputs. The blocks are compiled at ``-O2`` and the parent at ``-O1``.
    "mutant rows of ``uk_part_ctl`` (M36 first, then M37 to M40)", "75, then 14 to 21", same
 
 These figures come from one machine whose other cores carried other work (load average
-25 to 42), which inflates CPU time by an unknown amount. The CPU time of each top-level
-test module, of the other unit benches and of each proof was not measured on this
-revision. ``make test`` prints it per module.
+25 to 42), which inflates CPU time by an unknown amount. A top-level test costs about 16 to
+23 ms of CPU time per cycle. The CPU time of the other top-level test modules, of the
+other unit benches and of each proof was not measured on this revision. ``make test``
+and ``make formal`` print it.
