@@ -4,15 +4,16 @@ SHELL := /bin/bash
 PYTHON ?= python3
 VERILATOR ?= verilator
 NUM_PORTS ?= 64
-JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
 # Verilator's C++ goes through ccache where it is installed. A mutant changes one module,
-# so its copy recompiles only that module's files; a second build of the box testbench in
-# another folder took 92 s instead of 290 s with 17 of 18 objects from the cache.
+# so its copy under build/mutants recompiles only the files of that module. The runners
+# name the sources relative to the build folder and the base folder is this tree, so the
+# copies' objects hash like the original's.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
@@ -99,9 +100,11 @@ formal:
 	  ( failed=0; \
 	    for entry in $$lane; do \
 	      file=$${entry%%:*}; task=$${entry##*:}; run=$(CURDIR)/build/formal/$${file}_$$task; \
-	      sby -f $$file.sby $$task -d $$run > $$run.log 2>&1 \
+	      TIMEFORMAT="%U %S"; \
+	      { time sby -f $$file.sby $$task -d $$run > $$run.log 2>&1; } 2> $$run.cpu \
 	        || { echo "formal: $$entry did not pass"; failed=1; }; \
 	      grep -h "DONE" $$run.log || echo "formal: $$entry gave no result"; \
+	      echo "formal: $$entry $$(awk '{printf "%.0f", $$1 + $$2}' $$run.cpu) s CPU"; \
 	    done; exit $$failed ) & \
 	  pids+=($$!); \
 	done; \
@@ -115,7 +118,7 @@ mutants-draw:
 	$(PYTHON) dv/mutants/draw.py
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py
 
 # OpenROAD flow on IHP SG13G2, unit by unit from syn/config.mk and syn/uk_min.sdc (about
 # an hour); the whole block as one netlist was estimated at over ten hours.
