@@ -184,7 +184,7 @@ def run_one(row, timeout):
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(ROOT / folder, copy / folder,
                         ignore=shutil.ignore_patterns("__pycache__", "build"))
     target = copy / row["file"]
