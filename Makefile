@@ -19,6 +19,7 @@ endif
 
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
+LOCKSTEP_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/lockstep/uk_lockstep.f)
 
 .PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units coverage formal model mutants mutants-draw synth pnr clean
 
@@ -41,6 +42,7 @@ lint-verilator:
 	for unit in $(LINT_UNITS); do \
 	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM +define+UK_NUM_PORTS=$(NUM_PORTS) --top-module $$unit $(RTL_FILES) || exit 1; \
 	done
+	$(VERILATOR) --lint-only -Wall --top-module uk_lockstep $(LOCKSTEP_FILES)
 
 # slang waivers, each for a pattern the RTL uses on purpose:
 #   unused              package items are shared by units that each use only some
@@ -56,6 +58,7 @@ SLANG_WAIVERS := -Wno-unused -Wno-sign-compare -Wno-sign-conversion -Wno-bitwise
 lint-slang:
 	slang --quiet -Weverything $(SLANG_WAIVERS) -Werror -DUK_NUM_PORTS=$(NUM_PORTS) --top uk_min $(RTL_FILES)
 	slang --quiet -Weverything $(SLANG_WAIVERS) -Werror -DUK_NUM_PORTS=8 --top uk_min $(RTL_FILES)
+	slang --quiet -Weverything $(SLANG_WAIVERS) -Werror --top uk_lockstep $(LOCKSTEP_FILES)
 
 # ELABORATION
 # The design is flattened so that loops through several units are found. At 64 ports the
@@ -67,6 +70,8 @@ elab:
 	mkdir -p build/elab
 	yosys -q -l build/elab/yosys.log -p 'read_slang -DUK_NUM_PORTS=$(ELAB_PORTS) --top uk_min $(RTL_FILES); hierarchy -check -top uk_min; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr'
 	@echo "elab: no latch, loop, undriven or multiply driven net at $(ELAB_PORTS) ports"
+	yosys -q -l build/elab/yosys_lockstep.log -p 'read_slang --top uk_lockstep $(LOCKSTEP_FILES); hierarchy -check -top uk_lockstep; proc; flatten; opt_clean; check -assert -noinit; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr'
+	@echo "elab: no latch, loop, undriven or multiply driven net in uk_lockstep"
 
 # SIMULATION
 # The test build is instrumented for coverage, so one build serves make test and make
