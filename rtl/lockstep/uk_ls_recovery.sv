@@ -200,18 +200,6 @@ module uk_ls_recovery
       if (vote_all_event_i.marker && vote_all_event_i.outcome != OUTCOME_SPLIT) begin
         targets_d = vote_all_event_i.targets;
       end
-      if (vote_all_event_i.outcome == OUTCOME_SPLIT && state_q != STATE_STOP) begin
-        if (rollbacks_q >= csr_all_cfg_i.rollback_limit) begin
-          do_stop = 1'b1;
-          stop_reason = STOP_ROLLBACKS;
-        end else if (!committed_q) begin
-          do_realign  = 1'b1;
-          rollbacks_d = rollbacks_q + RollbackWidth'(1);
-        end else begin
-          do_rollback = 1'b1;
-          rollbacks_d = rollbacks_q + RollbackWidth'(1);
-        end
-      end
     end
 
     // Commit
@@ -226,6 +214,23 @@ module uk_ls_recovery
       end
       request_resync = (targets_q & live_q & ~retire) | pending_d;
       if (state_q == STATE_ALIGN) state_d = STATE_RUN;
+    end
+
+    // Split
+    // A commit reported with the split belongs to an earlier marker, so the split rolls
+    // back to that commit and is the first rollback counted from it.
+    if (vote_all_event_i.valid && vote_all_event_i.outcome == OUTCOME_SPLIT &&
+        state_q != STATE_STOP) begin
+      if (rollbacks_d >= csr_all_cfg_i.rollback_limit) begin
+        do_stop = 1'b1;
+        stop_reason = STOP_ROLLBACKS;
+      end else if (!committed_d) begin
+        do_realign  = 1'b1;
+        rollbacks_d = rollbacks_d + RollbackWidth'(1);
+      end else begin
+        do_rollback = 1'b1;
+        rollbacks_d = rollbacks_d + RollbackWidth'(1);
+      end
     end
 
     if (epoch_all_event_i.mismatch && state_q != STATE_STOP) begin
