@@ -242,7 +242,6 @@ module uk_ls_recovery
     if (csr_recovery_command_i.restart && state_q == STATE_STOP && handshakes_idle &&
         live_q != '0) begin
       rollbacks_d = '0;
-      stop_d = STOP_NONE;
       if (committed_q) begin
         do_rollback = 1'b1;
       end else begin
