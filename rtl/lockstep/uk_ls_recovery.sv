@@ -348,8 +348,10 @@ module uk_ls_recovery
     if ((state_q == STATE_ROLLBACK || state_q == STATE_RESYNC) && !do_stop) begin
       logic all_idle;
       all_idle = 1'b1;
+      // A retired replica can hold acknowledge high for good, so its handshake is left
+      // out and does not hold back the others.
       for (int unsigned r = 0; r < NumReplicas; r++) begin
-        if (handshake_d[r] != HANDSHAKE_IDLE) all_idle = 1'b0;
+        if (handshake_d[r] != HANDSHAKE_IDLE && (live_d[r] || pending_d[r])) all_idle = 1'b0;
       end
       if (all_idle) begin
         if (state_q == STATE_ROLLBACK && pending_d != '0 && live_d != '0) begin
