@@ -118,7 +118,7 @@ module uk_ls_recovery
   logic                    handshakes_idle;
   logic                    single_allowed;
 
-  assign ack_limit = (csr_all_cfg_i.ack_timeout == '0) ? TimeoutWidth'(1) :
+  assign ack_limit = (csr_all_cfg_i.ack_timeout == '0) ? TimeoutWidth'(1'b1) :
       csr_all_cfg_i.ack_timeout;
   assign single_allowed = csr_all_cfg_i.single_enable;
 
@@ -190,9 +190,9 @@ module uk_ls_recovery
       for (int unsigned r = 0; r < NumReplicas; r++) begin
         if (vote_all_event_i.leave[r] && live_q[r]) begin
           left_d[r] = 1'b1;
-          if (score_q[r] != '1) score_d[r] = score_q[r] + ScoreWidth'(1);
+          if (score_q[r] != '1) score_d[r] = score_q[r] + ScoreWidth'(1'b1);
           if (csr_all_cfg_i.retire_threshold != '0 &&
-              score_q[r] + ScoreWidth'(1) >= csr_all_cfg_i.retire_threshold) begin
+              score_q[r] + ScoreWidth'(1'b1) >= csr_all_cfg_i.retire_threshold) begin
             retire[r] = 1'b1;
           end
         end
@@ -209,7 +209,7 @@ module uk_ls_recovery
       rollbacks_d = '0;
       for (int unsigned r = 0; r < NumReplicas; r++) begin
         if (live_q[r] && vote_all_sync_i[r] && score_q[r] != '0 && !retire[r]) begin
-          score_d[r] = score_q[r] - ScoreWidth'(1);
+          score_d[r] = score_q[r] - ScoreWidth'(1'b1);
         end
       end
       request_resync = (targets_q & live_q & ~retire) | pending_d;
@@ -226,10 +226,10 @@ module uk_ls_recovery
         stop_reason = STOP_ROLLBACKS;
       end else if (!committed_d) begin
         do_realign  = 1'b1;
-        rollbacks_d = rollbacks_d + RollbackWidth'(1);
+        rollbacks_d = rollbacks_d + RollbackWidth'(1'b1);
       end else begin
         do_rollback = 1'b1;
-        rollbacks_d = rollbacks_d + RollbackWidth'(1);
+        rollbacks_d = rollbacks_d + RollbackWidth'(1'b1);
       end
     end
 
@@ -260,7 +260,7 @@ module uk_ls_recovery
           if (replica_ls_acknowledge_i[r]) begin
             handshake_d[r] = HANDSHAKE_RELEASE;
             timer_d[r] = '0;
-          end else if (timer_q[r] + TimeoutWidth'(1) >= ack_limit) begin
+          end else if (timer_q[r] + TimeoutWidth'(1'b1) >= ack_limit) begin
             handshake_d[r] = HANDSHAKE_WAIT;
             guard_d[r] = '0;
             event_d.timeout[r] = 1'b1;
@@ -273,33 +273,33 @@ module uk_ls_recovery
               retire[r] = 1'b1;
             end
           end else begin
-            timer_d[r] = timer_q[r] + TimeoutWidth'(1);
+            timer_d[r] = timer_q[r] + TimeoutWidth'(1'b1);
           end
         end
         HANDSHAKE_RELEASE: begin
           if (!replica_ls_acknowledge_i[r]) begin
             handshake_d[r] = HANDSHAKE_IDLE;
             completed[r]   = 1'b1;
-          end else if (timer_q[r] + TimeoutWidth'(1) >= ack_limit) begin
+          end else if (timer_q[r] + TimeoutWidth'(1'b1) >= ack_limit) begin
             handshake_d[r] = HANDSHAKE_WAIT;
             guard_d[r] = '0;
             event_d.timeout[r] = 1'b1;
             retire[r] = 1'b1;
           end else begin
-            timer_d[r] = timer_q[r] + TimeoutWidth'(1);
+            timer_d[r] = timer_q[r] + TimeoutWidth'(1'b1);
           end
         end
         HANDSHAKE_WAIT: begin
-          if (again_q[r]) timer_d[r] = timer_q[r] + TimeoutWidth'(1);
+          if (again_q[r]) timer_d[r] = timer_q[r] + TimeoutWidth'(1'b1);
           if (replica_ls_acknowledge_i[r]) begin
             guard_d[r] = '0;
-            if (again_q[r] && timer_q[r] + TimeoutWidth'(1) >= ack_limit) begin
+            if (again_q[r] && timer_q[r] + TimeoutWidth'(1'b1) >= ack_limit) begin
               again_d[r] = 1'b0;
               event_d.timeout[r] = 1'b1;
               retire[r] = 1'b1;
             end
           end else if (guard_q[r] < GuardWidth'(GuardCycles)) begin
-            guard_d[r] = guard_q[r] + GuardWidth'(1);
+            guard_d[r] = guard_q[r] + GuardWidth'(1'b1);
           end else if (again_q[r] && state_q != STATE_STOP && (live_q[r] || pending_q[r])) begin
             handshake_d[r] = HANDSHAKE_REQUEST;
             again_d[r] = 1'b0;
@@ -490,14 +490,14 @@ module uk_ls_recovery
       targets_q <= '0;
       done_q <= '0;
       score_q <= '0;
-      handshake_q <= {NumReplicas{HANDSHAKE_IDLE}};
-      command_q <= {NumReplicas{COMMAND_ROLLBACK}};
+      handshake_q <= '{default: HANDSHAKE_IDLE};
+      command_q <= '{default: COMMAND_ROLLBACK};
       source_q <= '0;
       retried_q <= '0;
       again_q <= '0;
       timer_q <= '0;
       guard_q <= '0;
-      mode_q <= {NumReplicas{INGRESS_DISCARD}};
+      mode_q <= '{default: INGRESS_DISCARD};
       control_q <= '0;
       epoch_command_q <= '0;
       event_q <= '0;
