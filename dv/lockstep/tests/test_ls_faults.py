@@ -1,5 +1,5 @@
 import cocotb
-
+import registers as regs
 from tb import TEST_TIMEOUT_US, assert_fault_free, check_stopped_ports, commands_seen, setup
 from uk_ls_model import Beat, Fault, Program, Settings
 from uk_ls_model import faults as kinds
@@ -74,6 +74,8 @@ async def test_ls_fault_packet_over_length_limit(dut):
     tb = await setup(dut, seed=208, program=program)
     assert tb.expected.stopped == "rollback_limit"
     await tb.finish(limit=40000)
+    # The last commands and the empty egress are complete one replay before the stop.
+    await regs.wait_stopped(tb)
     await tb.check_registers()
 
 
