@@ -104,8 +104,7 @@ module uk_ls_csr_chk
   // The access phase answers from the sample of its own address. A setup phase that
   // began in reset is sampled only once the block leaves it, so these wait for pready.
   a_access_sampled :
-  assert property (apb_psel_i && apb_penable_i && apb_pready_o |->
-      access_write_q == apb_pwrite_i);
+  assert property (apb_psel_i && apb_penable_i && apb_pready_o |-> access_write_q == apb_pwrite_i);
   a_write_reads_zero :
   assert property (apb_psel_i && apb_penable_i && apb_pwrite_i |-> apb_prdata_o == '0);
   a_unmapped_refused :
