@@ -118,7 +118,7 @@ module uk_ls_recovery
   logic                    handshakes_idle;
   logic                    single_allowed;
 
-  assign ack_limit = (csr_all_cfg_i.ack_timeout == '0) ? TimeoutWidth'(1) :
+  assign ack_limit = (csr_all_cfg_i.ack_timeout == '0) ? TimeoutWidth'(1'b1) :
       csr_all_cfg_i.ack_timeout;
   assign single_allowed = csr_all_cfg_i.single_enable;
 
@@ -190,27 +190,15 @@ module uk_ls_recovery
       for (int unsigned r = 0; r < NumReplicas; r++) begin
         if (vote_all_event_i.leave[r] && live_q[r]) begin
           left_d[r] = 1'b1;
-          if (score_q[r] != '1) score_d[r] = score_q[r] + ScoreWidth'(1);
+          if (score_q[r] != '1) score_d[r] = score_q[r] + ScoreWidth'(1'b1);
           if (csr_all_cfg_i.retire_threshold != '0 &&
-              score_q[r] + ScoreWidth'(1) >= csr_all_cfg_i.retire_threshold) begin
+              score_q[r] + ScoreWidth'(1'b1) >= csr_all_cfg_i.retire_threshold) begin
             retire[r] = 1'b1;
           end
         end
       end
       if (vote_all_event_i.marker && vote_all_event_i.outcome != OUTCOME_SPLIT) begin
         targets_d = vote_all_event_i.targets;
-      end
-      if (vote_all_event_i.outcome == OUTCOME_SPLIT && state_q != STATE_STOP) begin
-        if (rollbacks_q >= csr_all_cfg_i.rollback_limit) begin
-          do_stop = 1'b1;
-          stop_reason = STOP_ROLLBACKS;
-        end else if (!committed_q) begin
-          do_realign  = 1'b1;
-          rollbacks_d = rollbacks_q + RollbackWidth'(1);
-        end else begin
-          do_rollback = 1'b1;
-          rollbacks_d = rollbacks_q + RollbackWidth'(1);
-        end
       end
     end
 
@@ -221,11 +209,28 @@ module uk_ls_recovery
       rollbacks_d = '0;
       for (int unsigned r = 0; r < NumReplicas; r++) begin
         if (live_q[r] && vote_all_sync_i[r] && score_q[r] != '0 && !retire[r]) begin
-          score_d[r] = score_q[r] - ScoreWidth'(1);
+          score_d[r] = score_q[r] - ScoreWidth'(1'b1);
         end
       end
       request_resync = (targets_q & live_q & ~retire) | pending_d;
       if (state_q == STATE_ALIGN) state_d = STATE_RUN;
+    end
+
+    // Split
+    // A commit reported with the split belongs to an earlier marker, so the split rolls
+    // back to that commit and is the first rollback counted from it.
+    if (vote_all_event_i.valid && vote_all_event_i.outcome == OUTCOME_SPLIT &&
+        state_q != STATE_STOP) begin
+      if (rollbacks_d >= csr_all_cfg_i.rollback_limit) begin
+        do_stop = 1'b1;
+        stop_reason = STOP_ROLLBACKS;
+      end else if (!committed_d) begin
+        do_realign  = 1'b1;
+        rollbacks_d = rollbacks_d + RollbackWidth'(1'b1);
+      end else begin
+        do_rollback = 1'b1;
+        rollbacks_d = rollbacks_d + RollbackWidth'(1'b1);
+      end
     end
 
     if (epoch_all_event_i.mismatch && state_q != STATE_STOP) begin
@@ -237,7 +242,6 @@ module uk_ls_recovery
     if (csr_recovery_command_i.restart && state_q == STATE_STOP && handshakes_idle &&
         live_q != '0) begin
       rollbacks_d = '0;
-      stop_d = STOP_NONE;
       if (committed_q) begin
         do_rollback = 1'b1;
       end else begin
@@ -256,7 +260,7 @@ module uk_ls_recovery
           if (replica_ls_acknowledge_i[r]) begin
             handshake_d[r] = HANDSHAKE_RELEASE;
             timer_d[r] = '0;
-          end else if (timer_q[r] + TimeoutWidth'(1) >= ack_limit) begin
+          end else if (timer_q[r] + TimeoutWidth'(1'b1) >= ack_limit) begin
             handshake_d[r] = HANDSHAKE_WAIT;
             guard_d[r] = '0;
             event_d.timeout[r] = 1'b1;
@@ -269,33 +273,33 @@ module uk_ls_recovery
               retire[r] = 1'b1;
             end
           end else begin
-            timer_d[r] = timer_q[r] + TimeoutWidth'(1);
+            timer_d[r] = timer_q[r] + TimeoutWidth'(1'b1);
           end
         end
         HANDSHAKE_RELEASE: begin
           if (!replica_ls_acknowledge_i[r]) begin
             handshake_d[r] = HANDSHAKE_IDLE;
             completed[r]   = 1'b1;
-          end else if (timer_q[r] + TimeoutWidth'(1) >= ack_limit) begin
+          end else if (timer_q[r] + TimeoutWidth'(1'b1) >= ack_limit) begin
             handshake_d[r] = HANDSHAKE_WAIT;
             guard_d[r] = '0;
             event_d.timeout[r] = 1'b1;
             retire[r] = 1'b1;
           end else begin
-            timer_d[r] = timer_q[r] + TimeoutWidth'(1);
+            timer_d[r] = timer_q[r] + TimeoutWidth'(1'b1);
           end
         end
         HANDSHAKE_WAIT: begin
-          if (again_q[r]) timer_d[r] = timer_q[r] + TimeoutWidth'(1);
+          if (again_q[r]) timer_d[r] = timer_q[r] + TimeoutWidth'(1'b1);
           if (replica_ls_acknowledge_i[r]) begin
             guard_d[r] = '0;
-            if (again_q[r] && timer_q[r] + TimeoutWidth'(1) >= ack_limit) begin
+            if (again_q[r] && timer_q[r] + TimeoutWidth'(1'b1) >= ack_limit) begin
               again_d[r] = 1'b0;
               event_d.timeout[r] = 1'b1;
               retire[r] = 1'b1;
             end
           end else if (guard_q[r] < GuardWidth'(GuardCycles)) begin
-            guard_d[r] = guard_q[r] + GuardWidth'(1);
+            guard_d[r] = guard_q[r] + GuardWidth'(1'b1);
           end else if (again_q[r] && state_q != STATE_STOP && (live_q[r] || pending_q[r])) begin
             handshake_d[r] = HANDSHAKE_REQUEST;
             again_d[r] = 1'b0;
@@ -344,8 +348,10 @@ module uk_ls_recovery
     if ((state_q == STATE_ROLLBACK || state_q == STATE_RESYNC) && !do_stop) begin
       logic all_idle;
       all_idle = 1'b1;
+      // A retired replica can hold acknowledge high for good, so its handshake is left
+      // out and does not hold back the others.
       for (int unsigned r = 0; r < NumReplicas; r++) begin
-        if (handshake_d[r] != HANDSHAKE_IDLE) all_idle = 1'b0;
+        if (handshake_d[r] != HANDSHAKE_IDLE && (live_d[r] || pending_d[r])) all_idle = 1'b0;
       end
       if (all_idle) begin
         if (state_q == STATE_ROLLBACK && pending_d != '0 && live_d != '0) begin
@@ -484,14 +490,14 @@ module uk_ls_recovery
       targets_q <= '0;
       done_q <= '0;
       score_q <= '0;
-      handshake_q <= {NumReplicas{HANDSHAKE_IDLE}};
-      command_q <= {NumReplicas{COMMAND_ROLLBACK}};
+      handshake_q <= '{default: HANDSHAKE_IDLE};
+      command_q <= '{default: COMMAND_ROLLBACK};
       source_q <= '0;
       retried_q <= '0;
       again_q <= '0;
       timer_q <= '0;
       guard_q <= '0;
-      mode_q <= {NumReplicas{INGRESS_DISCARD}};
+      mode_q <= '{default: INGRESS_DISCARD};
       control_q <= '0;
       epoch_command_q <= '0;
       event_q <= '0;
