@@ -19,7 +19,7 @@ endif
 RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 
-.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units coverage formal model mutants mutants-draw synth pnr clean
+.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units coverage formal formal-deep model mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -90,7 +90,7 @@ coverage:
 # two cores. Every task must end in PASS, so a counterexample, an undecided proof, an
 # error or a missing tool fails the target. Run folders and logs are kept in build/formal.
 # The RTL file lists of the tasks are dv/formal/uk_box_rtl.f and uk_fabric_rtl.f.
-FORMAL_LANES := "uk_fabric:links uk_fabric:bmc uk_fabric:order uk_fabric:reach" "uk_box:credits uk_box:delivery uk_box:contract uk_box:reach uk_fabric:switch uk_fabric:path uk_fabric:pathreach"
+FORMAL_LANES := "uk_fabric:links uk_fabric:bmc uk_fabric:order uk_fabric:reach" "uk_box:credits uk_box:delivery uk_box:contract uk_box:watch uk_box:reach uk_fabric:switch uk_fabric:path uk_fabric:pathreach"
 
 formal:
 	rm -rf build/formal && mkdir -p build/formal
@@ -108,6 +108,20 @@ formal:
 	failed=0; for pid in $${pids[@]}; do wait $$pid || failed=1; done; exit $$failed
 
 # OUTSIDE CI
+# Deeper runs of the concrete fabric tasks, each on one core, one after another
+FORMAL_DEEP := uk_fabric:pairorder uk_fabric:pathdeep uk_fabric:pathsame uk_fabric:bmcdeep \
+	uk_fabric:orderdeep
+
+formal-deep:
+	rm -rf build/formal-deep && mkdir -p build/formal-deep
+	cd dv/formal && failed=0; \
+	for entry in $(FORMAL_DEEP); do \
+	  file=$${entry%%:*}; task=$${entry##*:}; run=$(CURDIR)/build/formal-deep/$${file}_$$task; \
+	  sby -f $$file.sby $$task -d $$run > $$run.log 2>&1 \
+	    || { echo "formal-deep: $$entry did not pass"; failed=1; }; \
+	  grep -h "DONE" $$run.log || echo "formal-deep: $$entry gave no result"; \
+	done; exit $$failed
+
 model:
 	bash dv/protocol/run_models.sh
 

@@ -292,6 +292,26 @@ after it), output worm state, framing, parity and reset values, and the source b
 head leaving a forced box. The same module is included in ``uk_box_inv_chk``, so it also
 runs on all 224 boxes in every top-level test.
 
+Task ``watch`` proves the contract's watched-head rule (``uk_box_watch_contract``) on the
+same box with every input free. Two distinct header words are chosen once as free
+constants. They carry the watched source and sequence value together with the tag, so
+every copy of a watched head keeps its route. The rule keeps a mark queue per input and
+VC, one cycle behind the FIFO like ``uk_box_watch``, with a mark for each watched head
+the box accepts. It states:
+
+* A watched head on an output is the entry that one input popped in the cycle before,
+  on the same VC, marked with that header, while that input was live, and the output is
+  in the route its tag selects from that input. The route is empty where the box's own
+  link label shows the head as misrouted.
+* A dead input drops one entry each cycle until its FIFO is empty.
+
+Every mark leaves its queue once and in queue order, so a watched head leaves each box
+once, in order, and only on its route, and no other flit becomes a watched head.
+Strengthening assertions tie each mark to the FIFO slot it stands for, with the route
+and drop bits the box stored. ``uk_box_watch_chk`` (``dv/sva``) states both rules as
+concurrent SVA on every box in simulation. There each input's next head becomes a
+watched header whenever the box is empty, because simulated headers are not unique.
+
 Fabric harness
 --------------
 
@@ -305,6 +325,20 @@ demultiplexers, switch sequencers, revival, drain and status logic stay concrete
 dead marks, stage-m enables and faults, stage-0 bypasses and exchange flags are free in
 every cycle. ``read_slang`` drops ``anyseq`` attributes, so the free outputs come from
 the empty module ``uk_free``, which the script cuts to free inputs.
+
+In ``links`` each abstract box is also bound by the watched-head rule that task
+``watch`` proves on the concrete box. The harness chooses two distinct watched header
+words once and holds every box's copy of them equal to its own. It assumes:
+
+* Each watched header is unicast, an acknowledgment or a data header with a zero
+  broadcast mask, because a multicast head is copied at a box and its copies go to
+  different ports.
+* Each is sent at most once, only as a head on the watched port and VC, and the first
+  is sent before the second. Every other source sends any other heads.
+
+It then checks that over every input queue, output flop and the injection link there
+is at most one copy of each watched head, none before it is sent and none once it has
+reached an egress port, so each reaches an egress port at most once.
 
 The other fabric tasks run the concrete boxes.
 

@@ -47,6 +47,40 @@ module uk_box
   uk_free #(.Width($bits(in_fifo_count_o))) u_in_fifo_count (.value_o(in_fifo_count_o));
   uk_free #(.Width($bits(out_credit_count_o))) u_out_credit_count (.value_o(out_credit_count_o));
 
+  // WATCHED HEADS
+  // Free here, the harness holds them equal to its own watched headers.
+  logic [1:0][DataWidth-1:0] watch_header;
+  logic [1:0][1:0][1:0][$clog2(DataFifoDepth+1):0] watch_held;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] watch_out;
+  logic [1:0] watch_rule;
+  logic [1:0][1:0] watch_flush;
+  logic [1:0][1:0][1:0][1:0] watch_route;
+  logic [1:0][1:0][1:0][DataFifoDepth:0] watch_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  uk_free #(.Width($bits(watch_header))) u_watch_header (.value_o(watch_header));
+
+  uk_box_watch_contract #(
+      .Assume(1'b1)
+  ) u_watch_contract (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .stage_i        (stage_i),
+      .box_index_i    (box_index_i),
+      .in_flit_i      (in_flit_i),
+      .out_flit_o     (out_flit_o),
+      .in_dead_i      (in_dead_i),
+      .in_fifo_count_o(in_fifo_count_o),
+      .watch_header_i (watch_header),
+      .watch_held_o   (watch_held),
+      .watch_route_o  (watch_route),
+      .watch_slot_o   (watch_slot),
+      .watch_out_o    (watch_out),
+      .rule_o         (watch_rule),
+      .flush_o        (watch_flush)
+  );
+
   // CONTRACT
   uk_box_contract #(
       .Assume(1'b1)

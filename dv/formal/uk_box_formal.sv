@@ -7,25 +7,27 @@ module uk_box_formal
     parameter bit CheckShadow = 1'b1,
     parameter bit CheckContract = 1'b1,
     parameter bit FreeInputs = 1'b0,
+    parameter bit CheckWatch = 1'b0,
     localparam int unsigned NumSides = 2,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned CountWidth = $clog2(DataFifoDepth + 1)
 ) (
-    input logic                                        clk_i,
-    input logic         [StageWidth-1:0]               stage_i,
-    input logic         [ AddrWidth-1:0]               box_index_i,
-    input uk_flit_t     [  NumSides-1:0]               in_flit_i,
-    input logic                                        forced_i,
-    input logic         [  NumSides-1:0]               in_dead_i,
-    input logic         [  NumSides-1:0]               out_dead_i,
-    input logic         [  NumSides-1:0][  NumVcs-1:0] out_hold_i,
-    input logic         [  NumSides-1:0]               out_resync_i,
-    input logic         [TimerWidth-1:0]               watchdog_limit_i,
-    input logic         [  NumSides-1:0][GenWidth-1:0] in_gen_i,
-    input logic         [  NumSides-1:0][  NumVcs-1:0] rx_pop_i,          // downstream FIFO pops
-    input logic         [  NumSides-1:0][  NumVcs-1:0] rx_blocked_i,
-    input logic         [  NumSides-1:0][  NumVcs-1:0] pick_i,
-    input uk_link_rsp_t [  NumSides-1:0]               out_rsp_free_i     // with free inputs
+    input logic                                         clk_i,
+    input logic         [StageWidth-1:0]                stage_i,
+    input logic         [ AddrWidth-1:0]                box_index_i,
+    input uk_flit_t     [  NumSides-1:0]                in_flit_i,
+    input logic                                         forced_i,
+    input logic         [  NumSides-1:0]                in_dead_i,
+    input logic         [  NumSides-1:0]                out_dead_i,
+    input logic         [  NumSides-1:0][   NumVcs-1:0] out_hold_i,
+    input logic         [  NumSides-1:0]                out_resync_i,
+    input logic         [TimerWidth-1:0]                watchdog_limit_i,
+    input logic         [  NumSides-1:0][ GenWidth-1:0] in_gen_i,
+    input logic         [  NumSides-1:0][   NumVcs-1:0] rx_pop_i,          // downstream FIFO pops
+    input logic         [  NumSides-1:0][   NumVcs-1:0] rx_blocked_i,
+    input logic         [  NumSides-1:0][   NumVcs-1:0] pick_i,
+    input uk_link_rsp_t [  NumSides-1:0]                out_rsp_free_i,    // with free inputs
+    input logic         [           1:0][DataWidth-1:0] watch_header_i     // watched heads
 );
 
   function automatic int unsigned depth_of(input int unsigned vc);
@@ -107,6 +109,41 @@ module uk_box_formal
       .in_fifo_count_o   (in_fifo_count),
       .out_credit_count_o(out_credit_count)
   );
+
+  // WATCHED-HEAD RULE
+  logic [NumSides-1:0][NumVcs-1:0][1:0][CountWidth:0] watch_held;
+  logic [NumSides-1:0][NumVcs-1:0][1:0][1:0] watch_route;
+  logic [NumSides-1:0][NumVcs-1:0][1:0][DataFifoDepth:0] watch_slot;
+  logic [NumSides-1:0] watch_out;
+  logic [NumSides-1:0] watch_rule;
+  logic [NumSides-1:0][NumVcs-1:0] watch_flush;
+
+  uk_box_watch_contract #(
+      .Assume(1'b0),
+      .Check (CheckWatch)
+  ) u_watch_contract (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .stage_i        (stage_i),
+      .box_index_i    (box_index_i),
+      .in_flit_i      (in_flit_i),
+      .out_flit_o     (out_flit),
+      .in_dead_i      (in_dead_i),
+      .in_fifo_count_o(in_fifo_count),
+      .watch_header_i (watch_header_i),
+      .watch_held_o   (watch_held),
+      .watch_route_o  (watch_route),
+      .watch_slot_o   (watch_slot),
+      .watch_out_o    (watch_out),
+      .rule_o         (watch_rule),
+      .flush_o        (watch_flush)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      assume (watch_header_i == $past(watch_header_i));
+    end
+  end
 
   // WATCHED FLIT AND ACCOUNTING
   logic [NumSides-1:0][NumVcs-1:0] pop_legal;
@@ -646,12 +683,71 @@ module uk_box_formal
     end
   end
 
+  // WATCH MARKS AGAINST THE FIFO SLOTS
+  // Each mark of the watched-head rule sits on the FIFO slot it stands for, with the
+  // route and drop bits the box stored for that head, so the rule becomes inductive.
+  for (genvar side = 0; side < NumSides; side++) begin : g_watch_slot
+    for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
+      localparam int unsigned Depth = (vc == VcData) ? DataFifoDepth : AckFifoDepth;
+      localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+      logic [PtrWidth-1:0] read_ptr_last;
+      logic                slot_valid    [DataFifoDepth+1];
+      logic [PtrWidth-1:0] slot_ptr      [DataFifoDepth+1];
+
+      assign read_ptr_last = u_box.g_in[side].u_in.g_vc[vc].u_fifo.read_ptr_q -
+          PtrWidth'(u_watch_contract.pop_prev[side][vc]);
+
+      always_comb begin
+        for (int unsigned slot = 0; slot <= DataFifoDepth; slot++) begin
+          slot_ptr[slot] = PtrWidth'(read_ptr_last + slot);
+          slot_valid[slot] = slot <= Depth &&
+              (CountWidth'(slot) < u_watch_contract.count_q[side][vc] ||
+               (CountWidth'(slot) == u_watch_contract.count_q[side][vc] &&
+                u_watch_contract.accept_q[side][vc]));
+        end
+      end
+
+      always_comb begin
+        if (CheckWatch && !init_q) begin
+          assert (in_fifo_count[side][vc] <= CountWidth'(Depth));
+          assert (u_watch_contract.count_q[side][vc] <= CountWidth'(Depth));
+          assert (u_box.g_in[side].u_in.g_vc[vc].u_fifo.write_ptr_q ==
+                  PtrWidth'(u_box.g_in[side].u_in.g_vc[vc].u_fifo.read_ptr_q + in_fifo_count[side][vc]));
+          assert (pop_legal[side][vc]);
+          assert (!u_watch_contract.pop_prev[side][vc] || u_watch_contract.count_q[side][vc] != '0);
+          assert (!u_watch_contract.accept_q[side][vc] ||
+                  u_watch_contract.count_q[side][vc] < CountWidth'(Depth));
+          for (int unsigned slot = 0; slot <= DataFifoDepth; slot++) begin
+            for (int unsigned index = 0; index < 2; index++) begin
+              if (slot_valid[slot]) begin
+                assert (watch_slot[side][vc][index][slot] == (
+                    u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[slot_ptr[slot]][EntryHeadBit] &&
+                    u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[slot_ptr[slot]][DataWidth-1:0] ==
+                    watch_header_i[index]));
+                if (watch_slot[side][vc][index][slot]) begin
+                  assert (u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[slot_ptr[slot]][EntryRouteLow+:2] ==
+                          u_watch_contract.tag_route[side][vc][index]);
+                  if (u_watch_contract.misrouted[side][vc][index]) begin
+                    assert (u_box.g_in[side].u_in.g_vc[vc].u_fifo.storage_q[slot_ptr[slot]][EntryDropBit]);
+                  end
+                end
+              end else begin
+                assert (!watch_slot[side][vc][index][slot]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   // REACHABILITY
   always_comb begin
     if (CheckDelivery && !init_q) begin
       cover (watch_expect == 2'b11 && watch_match == 2'b11);
       cover (forced_i && watch_expect != '0 && watch_match == watch_expect);
       cover (watch_check && !(|watch_expect));
+      cover (watch_out == 2'b11);
     end
   end
 

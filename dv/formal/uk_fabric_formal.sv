@@ -7,6 +7,10 @@ module uk_fabric_formal
     parameter bit CheckPair = 1'b1,
     parameter bit FreeSwitch = 1'b0,
     parameter bit SinglePath = 1'b0,
+    parameter bit CoverWorm = 1'b0,
+    parameter bit OrderSamePath = 1'b0,
+    parameter bit CheckHeads = 1'b0,
+    parameter bit CheckHeadOrder = 1'b0,
     localparam int unsigned LogPorts = $clog2(NumPorts),
     localparam int unsigned NumBoxes = NumPorts / 2,
     localparam int unsigned StageM = LogPorts,
@@ -29,7 +33,8 @@ module uk_fabric_formal
     input logic [DataWidth-1:0] watch_first_i,  // watched data words
     input logic [DataWidth-1:0] watch_second_i,
     input logic [LogPorts-1:0] watch_port_i,
-    input logic watch_vc_i
+    input logic watch_vc_i,
+    input logic [1:0][DataWidth-1:0] watch_header_i  // watched heads
 );
 
   function automatic int unsigned depth_of(input int unsigned vc);
@@ -607,7 +612,8 @@ module uk_fabric_formal
         end
       end
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        if (arrive[0][port]) begin
+        if (arrive[0][port] && (!OrderSamePath ||
+            watch_header_q[0].path == watch_header_q[1].path)) begin
           assert (!delivered_q[1][port]);
         end
       end
@@ -616,6 +622,224 @@ module uk_fabric_formal
       end
       if (!FreeDeadMarks && !SinglePath) begin
         cover ((arrive[1] & delivered_q[0]) != '0);
+      end
+    end
+  end
+
+  // WATCHED HEADS
+  // Two distinct unicast headers, each sent at most once and only as a head on the
+  // watched port and VC, the first before the second. Each box's contract follows them,
+  // so their copies over all queues, output flops, injection links and egress ports
+  // never add up to more than one.
+  function automatic logic is_watched_head(uk_flit_t flit, logic [DataWidth-1:0] header);
+    return flit.valid && flit.head && (flit.data == header);
+  endfunction
+
+  if (CheckHeads) begin : g_heads
+    logic [1:0]               head_injected_q;
+    logic [1:0]               head_inject;
+    logic [1:0][NumPorts-1:0] head_arrive;
+    logic [1:0][NumPorts-1:0] head_delivered_q;
+
+    always_comb begin
+      for (int unsigned index = 0; index < 2; index++) begin
+        uk_header_t header;
+        header = uk_header_t'(watch_header_i[index]);
+        assume (header.pkt_type != PKT_DATA || header.bcast == '0);
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          if (is_watched_head(env_flit[port], watch_header_i[index])) begin
+            assume (LogPorts'(port) == env_watch_port && env_flit[port].vc == env_watch_vc);
+            assume (!head_injected_q[index]);
+          end
+          head_arrive[index][port] = is_watched_head(fabric_rx_flit[port], watch_header_i[index]);
+        end
+        head_inject[index] = is_watched_head(env_flit[env_watch_port], watch_header_i[index]);
+      end
+      assume (watch_header_i[0] != watch_header_i[1]);
+      if (head_inject[1]) begin
+        assume (head_injected_q[0]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!init_q) begin
+        assume (watch_header_i == $past(watch_header_i));
+      end
+      if (init_q) begin
+        head_injected_q  <= '0;
+        head_delivered_q <= '0;
+      end else begin
+        head_injected_q  <= head_injected_q | head_inject;
+        head_delivered_q <= head_delivered_q | head_arrive;
+      end
+    end
+
+    // Places a copy can be: every input queue (once or more than once), every output flop
+    // and the injection link
+    localparam int unsigned NumQueues = (StageM + 1) * NumBoxes * 2 * NumVcs;
+    localparam int unsigned NumFlops = (StageM + 1) * NumBoxes * 2;
+    localparam int unsigned NumPlaces = NumQueues + NumFlops + 1;
+    logic [1:0][NumPlaces-1:0] place;
+    logic [1:0][NumQueues-1:0] place_twice;
+
+    logic [StageM:0][NumBoxes-1:0][1:0][NumVcs-1:0][1:0] held_live;
+    logic [StageM:0][NumBoxes-1:0][1:0][NumVcs-1:0][1:0][DataFifoDepth:0] held_slots;
+    logic [StageM:0][NumBoxes-1:0][1:0][1:0] flop_live;
+
+    for (genvar stage = 0; stage <= StageM; stage++) begin : g_stage
+      for (genvar box = 0; box < NumBoxes; box++) begin : g_box
+        logic flop_passes;
+
+        if (stage == StageM) begin : g_flop_m
+          assign flop_passes = u_fabric.stagem_connect[box] && u_fabric.stagem_in_path[box];
+        end else if (stage == 0) begin : g_flop_0
+          assign flop_passes = u_fabric.stage0_connect[box] && u_fabric.stage0_in_path[box];
+        end else begin : g_flop_inner
+          assign flop_passes = 1'b1;
+        end
+
+        always_comb begin
+          for (int unsigned index = 0; index < 2; index++) begin
+            for (int unsigned side = 0; side < 2; side++) begin
+              flop_live[stage][box][side][index] = flop_passes && is_watched_head(
+                  u_fabric.g_stage[stage].g_box[box].out_flit[side], watch_header_i[index]);
+              for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+                held_live[stage][box][side][vc][index] =
+                    u_fabric.g_stage[stage].g_box[box].u_box.watch_held[side][vc][index] != '0 &&
+                    u_fabric.g_stage[stage].g_box[box].u_box.watch_route[side][vc][index] != '0 &&
+                    !u_fabric.g_stage[stage].g_box[box].in_dead[side];
+                held_slots[stage][box][side][vc][index] =
+                    u_fabric.g_stage[stage].g_box[box].u_box.watch_slot[side][vc][index] &
+                    ~(DataFifoDepth + 1)'(u_fabric.g_stage[stage].g_box[box].u_box.u_watch_contract.pop_prev[side][vc]);
+              end
+            end
+          end
+        end
+
+        always_comb begin
+          assume (u_fabric.g_stage[stage].g_box[box].u_box.watch_header == watch_header_i);
+          for (int unsigned index = 0; index < 2; index++) begin
+            for (int unsigned side = 0; side < 2; side++) begin
+              place[index][NumQueues+(stage*NumBoxes+box)*2+side] = is_watched_head(
+                  u_fabric.g_stage[stage].g_box[box].out_flit[side], watch_header_i[index]);
+              for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+                place[index][((stage*NumBoxes+box)*2+side)*NumVcs+vc] =
+                    u_fabric.g_stage[stage].g_box[box].u_box.watch_held[side][vc][index] != '0;
+                place_twice[index][((stage*NumBoxes+box)*2+side)*NumVcs+vc] =
+                    u_fabric.g_stage[stage].g_box[box].u_box.watch_held[side][vc][index] > 1;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned index = 0; index < 2; index++) begin
+        place[index][NumPlaces-1] = head_inject[index];
+      end
+    end
+
+    // At most one copy of each header, and none once it has arrived
+    always_comb begin
+      if (!init_q) begin
+        for (int unsigned index = 0; index < 2; index++) begin
+          assert ((place[index] & (place[index] - 1'b1)) == '0 && place_twice[index] == '0);
+          assert ((head_delivered_q[index] & (head_delivered_q[index] - 1'b1)) == '0);
+          assert (head_delivered_q[index] == '0 || place[index] == '0);
+          if (!head_injected_q[index]) begin
+            assert (place[index] == NumPlaces'(head_inject[index]) << (NumPlaces - 1) &&
+                    head_delivered_q[index] == '0);
+          end
+          for (int unsigned port = 0; port < NumPorts; port++) begin
+            if (head_arrive[index][port]) begin
+              assert (head_injected_q[index]);
+              assert (!head_delivered_q[index][port]);
+            end
+          end
+        end
+        if (CheckHeadOrder) begin
+          for (int unsigned port = 0; port < NumPorts; port++) begin
+            if (head_arrive[0][port]) begin
+              assert (!head_delivered_q[1][port]);
+            end
+          end
+        end
+      end
+    end
+
+    // ORDER OF THE PAIR
+    // Both headers share every routing field, so their live copies follow one chain of
+    // links. A copy's rank falls along the chain: injection, then per stage from m down
+    // the input queue and the output flop. The first header stays strictly ahead, or
+    // ahead in the same queue, and none of it is left once the second has arrived.
+    if (CheckHeadOrder) begin : g_order
+      localparam int unsigned RankWidth = 4;
+      logic [1:0]                  live;
+      logic [1:0][  RankWidth-1:0] rank;
+      logic [1:0][            5:0] queue;  // stage, box, side and VC of a queued copy
+      logic [1:0][DataFifoDepth:0] slots;
+      logic [1:0]                  queued;
+      logic                        first_ahead;
+
+      always_comb begin
+        uk_header_t first;
+        uk_header_t second;
+        first  = uk_header_t'(watch_header_i[0]);
+        second = uk_header_t'(watch_header_i[1]);
+        assume (first.pkt_type == second.pkt_type && first.dest == second.dest &&
+                first.source == second.source && first.bcast == second.bcast &&
+                first.path == second.path);
+      end
+
+      always_comb begin
+        for (int unsigned index = 0; index < 2; index++) begin
+          live[index]   = head_inject[index];
+          rank[index]   = RankWidth'(2 * StageM + 2);
+          queue[index]  = '0;
+          slots[index]  = '0;
+          queued[index] = 1'b0;
+        end
+        for (int unsigned stage = 0; stage <= StageM; stage++) begin
+          for (int unsigned box = 0; box < NumBoxes; box++) begin
+            for (int unsigned index = 0; index < 2; index++) begin
+              for (int unsigned side = 0; side < 2; side++) begin
+                for (int unsigned vc = 0; vc < NumVcs; vc++) begin
+                  if (held_live[stage][box][side][vc][index]) begin
+                    live[index]   = 1'b1;
+                    rank[index]   = RankWidth'(2 * stage + 1);
+                    queue[index]  = {2'(stage), 2'(box), 1'(side), 1'(vc)};
+                    slots[index]  = held_slots[stage][box][side][vc][index];
+                    queued[index] = 1'b1;
+                  end
+                end
+                if (flop_live[stage][box][side][index]) begin
+                  live[index] = 1'b1;
+                  rank[index] = RankWidth'(2 * stage);
+                end
+              end
+            end
+          end
+        end
+        first_ahead = 1'b0;
+        for (int unsigned slot = 0; slot <= DataFifoDepth; slot++) begin
+          if (slots[0][slot] && (slots[1] & ((DataFifoDepth + 1)'(1) << slot)) == '0 &&
+              (slots[1] & (((DataFifoDepth + 1)'(1) << slot) - 1'b1)) == '0) begin
+            first_ahead = 1'b1;
+          end
+        end
+      end
+
+      always_comb begin
+        if (!init_q) begin
+          if (live == 2'b11) begin
+            assert (rank[0] < rank[1] || (queued == 2'b11 && queue[0] == queue[1] &&
+                    rank[0] == rank[1] && first_ahead));
+          end
+          if (head_delivered_q[1] != '0) begin
+            assert (!live[0]);
+          end
+        end
       end
     end
   end
@@ -677,6 +901,9 @@ module uk_fabric_formal
   end
 
   always_comb begin
+    if ((SinglePath || CoverWorm) && !init_q) begin
+      cover (worm_through);
+    end
     if (SinglePath && !init_q) begin
       cover (worm_through_q && credits_home && (link_home == '1));
     end

@@ -8,7 +8,9 @@ dv/sva/uk_part_ctl_chk.sv
 dv/sva/uk_fabric_chk.sv
 dv/sva/uk_box_watch.sv
 dv/formal/uk_box_contract.sv
+dv/formal/uk_box_watch_contract.sv
 dv/sva/uk_box_inv_chk.sv
+dv/sva/uk_box_watch_chk.sv
 dv/sva/uk_fabric_inv_chk.sv
 # coverage start and cover points of the test plan
 dv/sva/uk_cov_start.sv

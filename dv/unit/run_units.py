@@ -37,7 +37,8 @@ COVERAGE_START = "dv/sva/uk_cov_start.sv"
 # RTL, checker and cover files of each unit, package files first
 BOX = ["rtl/uk_pkg.sv", "rtl/uk_fifo.sv", "rtl/uk_rr_arb.sv", "rtl/uk_box_in.sv",
        "rtl/uk_box_out.sv", "rtl/uk_box.sv", "dv/sva/uk_box_chk.sv", "dv/sva/uk_box_watch.sv",
-       "dv/formal/uk_box_contract.sv", "dv/sva/uk_box_inv_chk.sv", "dv/sva/uk_box_cov.sv"]
+       "dv/formal/uk_box_contract.sv", "dv/sva/uk_box_inv_chk.sv", "dv/formal/uk_box_watch_contract.sv",
+       "dv/sva/uk_box_watch_chk.sv", "dv/sva/uk_box_cov.sv"]
 NI_TX = ["rtl/uk_pkg.sv", "rtl/uk_ni_tx_pkg.sv", "rtl/uk_fifo.sv", "rtl/uk_ram_2p.sv",
          "rtl/uk_rr_arb.sv", "rtl/uk_ni_tx_ingress.sv", "rtl/uk_ni_tx_path.sv",
          "rtl/uk_ni_tx_purge.sv", "rtl/uk_ni_tx_slots.sv", "rtl/uk_ni_tx_buffer.sv",
