@@ -395,15 +395,44 @@ of 23) were added. The box's ``delivery`` task uses k = 5 so that a fault within
 cycles of reset shows as a counterexample rather than as a failed induction step.
 
 Credit conservation and the partition boundary on the fabric are proved unbounded by
-composition. The watched pair's delivery and order are not: the box contract has no rule
-about flit data, so the abstract fabric cannot carry the pair. Within 7 cycles (8 with
-no dead mark) a concrete packet reaches a port only through bypassed stage-m and stage-0
-boxes. Tasks ``path`` and ``pathreach`` constrain the fabric to one source and fixed
-enables so that a two-flit worm crosses all four stages, stage m and stage 0 in the path,
-and its credits come home at cycle 14. Their assertions reach 13 cycles, one short of
-that cover. Delivery and order across the fabric with free enables, dead marks and
-partitions rest on the box proofs, the box checker on all 224 boxes in every top-level
-test, and the tests.
+composition. LINKS_RESULT
+
+Within 7 cycles (8 with no dead mark) a concrete packet reaches a port only through
+bypassed stage-m and stage-0 boxes. Tasks ``path`` and ``pathreach`` constrain the
+fabric to one source and fixed enables so that a two-flit worm crosses all four stages,
+stage m and stage 0 in the path. The worm's tail first reaches its egress port at cycle
+11, because ports send nothing in the first two cycles and every box adds two, and its
+credits are all home at cycle 14. In CI the assertions of ``path`` reach 13 cycles.
+
+Deeper runs
+-----------
+
+``make formal-deep`` runs the concrete tasks past those cycles, one after another on one
+core each, outside CI. A bound of 12 cycles checks the tail's arrival through an enabled
+stage-m box and an in-path stage-0 box. In ``bmcdeep`` and ``orderdeep`` the enables and
+bypasses are free at reset and held, so the solver may put both boxes in the path, and
+the box takes its target in the first cycle after reset. A switch in mid-run passes
+the hold, drain, switch and resync states before a port may send a head, which pushes
+such a crossing well past 12 cycles, so that case is left to the compositional proof.
+
+.. csv-table:: Deeper bounded runs (``make formal-deep``, abc bmc3)
+   :header: task, configuration, depth, result, time
+
+   ``pathdeep``, "as ``path``", 16 cycles, "counterexample at cycle 14 on the order check", "790 s of abc to the counterexample"
+   ``pathsame``, "as ``path``, order checked only for two words whose worms share the stage-m path bit", 16 cycles, "not finished: no counterexample in cycles 0 to 12, stopped in cycle 13 after 22 min on a loaded machine", "276 s of abc to cycle 12"
+   ``bmcdeep``, "as ``bmc``", 12 cycles, "not finished: no counterexample in cycles 0 to 6, stopped in cycle 7 after 27 min on a loaded machine", "5 s of abc to cycle 6"
+   ``orderdeep``, "as ``order``", 12 cycles, not run in this revision, none
+   ``pairorder``, "as ``links``, with the order of the watched heads", unbounded (k = 4), PAIRORDER_RESULT
+
+The counterexample of ``pathdeep`` is a limit of the harness's order check, not a lost or
+duplicated flit. Port 0 opens a worm A with path bit 0 and, before A's tail, sends a
+single-flit packet B whose header is the first watched word, with path bit 1, then a
+single-flit packet C, the second watched word, with path bit 0 and a broadcast mask that
+forks at stage 0. The box closes A with an aborted tail. B is exchanged at stage m and C
+goes straight, so they meet only at the stage-0 box of port 0, on different inputs, and
+C, a broadcast head, leaves first. The fabric keeps order only along one path. The order
+of a pair across a change of its path bit rests on the order check per source in
+``uk_ni_rx``, and task ``pathsame`` restricts the check to one path.
 
 In simulation each checker covers the antecedent of each of its implications. The counts
 below are summed over every instance, from passing runs of the coverage build.
