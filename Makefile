@@ -109,7 +109,7 @@ formal:
 
 # OUTSIDE CI
 # Deeper runs of the concrete fabric tasks, each on one core, one after another
-FORMAL_DEEP := uk_fabric:pairorder uk_fabric:pathdeep uk_fabric:pathsame uk_fabric:bmcdeep \
+FORMAL_DEEP := uk_fabric:heads uk_fabric:pairorder uk_fabric:pathdeep uk_fabric:pathsame uk_fabric:bmcdeep \
 	uk_fabric:orderdeep
 
 formal-deep:

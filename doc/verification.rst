@@ -326,9 +326,10 @@ dead marks, stage-m enables and faults, stage-0 bypasses and exchange flags are 
 every cycle. ``read_slang`` drops ``anyseq`` attributes, so the free outputs come from
 the empty module ``uk_free``, which the script cuts to free inputs.
 
-In ``links`` each abstract box is also bound by the watched-head rule that task
-``watch`` proves on the concrete box. The harness chooses two distinct watched header
-words once and holds every box's copy of them equal to its own. It assumes:
+Task ``heads`` runs the abstract fabric of ``links`` with each box also bound by the
+watched-head rule that task ``watch`` proves on the concrete box, so the rule is added
+only where it is used. The harness chooses two distinct watched header words once and
+holds every box's copy of them equal to its own. It assumes:
 
 * Each watched header is unicast, an acknowledgment or a data header with a zero
   broadcast mask, because a multicast head is copied at a box and its copies go to

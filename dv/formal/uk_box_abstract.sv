@@ -48,6 +48,8 @@ module uk_box
   uk_free #(.Width($bits(out_credit_count_o))) u_out_credit_count (.value_o(out_credit_count_o));
 
   // WATCHED HEADS
+  // Only the watched-head tasks define UK_WATCH_HEADS, so the others stay as small as before.
+`ifdef UK_WATCH_HEADS
   // Free here, the harness holds them equal to its own watched headers.
   logic [1:0][DataWidth-1:0] watch_header;
   logic [1:0][1:0][1:0][$clog2(DataFifoDepth+1):0] watch_held;
@@ -80,6 +82,7 @@ module uk_box
       .rule_o         (watch_rule),
       .flush_o        (watch_flush)
   );
+`endif
 
   // CONTRACT
   uk_box_contract #(

@@ -10,6 +10,7 @@ bmcdeep
 orderdeep
 pathdeep
 pathsame
+heads
 pairorder
 
 [options]
@@ -36,6 +37,8 @@ pathdeep: mode bmc
 pathdeep: depth 16
 pathsame: mode bmc
 pathsame: depth 16
+heads: mode prove
+heads: depth 4
 pairorder: mode prove
 pairorder: depth 4
 
@@ -51,16 +54,19 @@ bmcdeep: abc bmc3
 orderdeep: abc bmc3
 pathdeep: abc bmc3
 pathsame: abc bmc3
+heads: smtbmc yices
 pairorder: smtbmc yices
 
-# Tasks links, switch and pairorder replace every box by uk_box_abstract.sv, whose
+# Tasks links, switch, heads and pairorder replace every box by uk_box_abstract.sv, whose
 # outputs are free black boxes (uk_free) cut to free values and bound by the box contract
 # and its watched-head rule.
 [script]
-links: read_slang -DUK_NUM_PORTS=8 -G CheckPair=0 -G FreeSwitch=1 -G CheckHeads=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_watch_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
+links: read_slang -DUK_NUM_PORTS=8 -G CheckPair=0 -G FreeSwitch=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_watch_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
 switch: read_slang -DUK_NUM_PORTS=8 -G CheckPair=0 -G FreeSwitch=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_watch_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
-pairorder: read_slang -DUK_NUM_PORTS=8 -G CheckPair=0 -G FreeSwitch=1 -G CheckHeads=1 -G CheckHeadOrder=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_watch_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
+heads: read_slang -DUK_NUM_PORTS=8 -DUK_WATCH_HEADS -G CheckPair=0 -G FreeSwitch=1 -G CheckHeads=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_watch_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
+pairorder: read_slang -DUK_NUM_PORTS=8 -DUK_WATCH_HEADS -G CheckPair=0 -G FreeSwitch=1 -G CheckHeads=1 -G CheckHeadOrder=1 --top uk_fabric_formal --blackboxed-module uk_free uk_pkg.sv -f uk_fabric_rtl.f uk_free.sv uk_box_contract.sv uk_box_watch_contract.sv uk_box_abstract.sv uk_fabric_formal.sv
 links: cutpoint -blackbox
+heads: cutpoint -blackbox
 pairorder: cutpoint -blackbox
 switch: cutpoint -blackbox
 bmc: read_slang -DUK_NUM_PORTS=8 --top uk_fabric_formal -f uk_box_rtl.f -f uk_fabric_rtl.f uk_fabric_formal.sv
