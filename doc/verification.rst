@@ -378,6 +378,7 @@ Results
    "contract: output credit counter, zero in resync and full after it", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
    "contract: output worm state, framing, parity and reset values", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
    "contract: a head leaving a forced box keeps its input's source bit", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
+   "contract: a watched head leaves only as an entry popped from a live input with that header, on its route, and a dead input drops one entry a cycle", ``uk_box``, "8 ports, every stage and box, every input free but the firewall bit, two free watched headers", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, "33 s CPU (task ``watch``)"
    "credit conservation on every link and every injection link into an active stage-m box, per VC", "``uk_fabric``, boxes replaced by the contract", "8 ports, 16 boxes, dead marks, enables, faults, bypasses and exchange flags free every cycle, partitions held", "smtbmc yices, k-induction", "unbounded (k = 4)", proved, "47 s (task ``links``)"
    "a head leaving a forced box keeps its source bit (partition boundary)", "``uk_fabric``, boxes replaced by the contract", same, "smtbmc yices, k-induction", "unbounded (k = 4)", proved, in ``links``
    "reachability with switching: a checked flit behind a stage-m box that switched in, the same at level 0, a head leaving a forced box", "``uk_fabric``, boxes replaced by the contract", "8 ports, 16 boxes", smtbmc yices, 10 cycles, all reached by step 9, "58 s (task ``switch``)"
@@ -389,10 +390,14 @@ Results
    reachability covers, ``uk_fabric``, "8 ports, 16 boxes", smtbmc yices, "8 cycles, no dead mark", all reached by cycle 7, "161 s (task ``reach``)"
    "credit conservation on every link, switch states, watched pair (once per port, reachable ports, partition, order), one source with stage m and stage 0 in the path", ``uk_fabric``, "8 ports, 16 boxes, port 0 sends at most three flits, one partition, every stage-m box enabled, no bypass, fault or dead mark", abc bmc3, 13 cycles from reset, no counterexample, "96 s (task ``path``)"
    "cover: a two-flit worm's tail through an enabled stage-m box and an in-path stage-0 box, every credit home", ``uk_fabric``, "same as ``path``", smtbmc boolector, 15 cycles, reached at cycle 14, "135 s (task ``pathreach``)"
+   "cover: that tail's arrival at its egress port", ``uk_fabric``, "same as ``path``", smtbmc boolector, 15 cycles, reached at cycle 11, in ``pathreach``
+   "watched heads: at most one copy of each over every queue, output flop and the injection link, none before it is sent, none after it arrives, so each reaches an egress port at most once", "``uk_fabric``, boxes replaced by the contract and its watched-head rule", "8 ports, 16 boxes, as ``links``, two unicast watched headers", "smtbmc yices, k-induction", "unbounded (k = 4)", HEADS_RESULT
 
 The whole target took 7 min 10 s under ``taskset -c 2,3`` on a machine with a load
 average of 18 to 25, before ``path`` and ``pathreach`` (231 s more on one core at a load
-of 23) were added. The box's ``delivery`` task uses k = 5 so that a fault within four
+of 23) were added. The target was not timed again after ``watch`` was added. On a
+machine with a load average of 40 to 50, ``watch`` took 33 s of CPU time, ``links`` 19 s
+and the box's ``reach`` 4 s, measured with ``/usr/bin/time`` around ``sby``. The box's ``delivery`` task uses k = 5 so that a fault within four
 cycles of reset shows as a counterexample rather than as a failed induction step.
 
 Credit conservation and the partition boundary on the fabric are proved unbounded by
@@ -458,6 +463,11 @@ Limits of the harnesses
 * The fabric harness holds the partition masks after reset. In tasks ``links`` and
   ``switch`` the stage-m enables, faults, bypasses and dead marks switch freely, in the
   concrete tasks they are held, and the ports send good framing.
+* The watched-head rule follows heads only. Payload words across the fabric are
+  checked by the bounded tasks alone, and the watched heads of ``heads`` and
+  ``pairorder`` are unicast.
+* In simulation ``uk_box_watch_chk`` picks its watched headers only while the box is
+  empty. Its cover counts were not measured.
 * The fabric checker in simulation checks conservation only between two boxes and skips
   a link after a parity, overflow or watchdog event until its credits are home. The
   watched pair has no simulation form, because simulated data words are not unique.
@@ -477,6 +487,10 @@ Limits of the harnesses
    "data FIFO that refuses its 4th entry", ``credits``, "fails at cycle 6 (earlier run)"
    "one credit too many on a watchdog reload in the sending cycle", ``credits``, "passes,
    because output links are never corrupted (earlier run)"
+   "route swap of a stage-m head in ``uk_box_in``", ``watch``, "fails at step 2 (stored
+   route against the tag, run before the flush rule was added)"
+   "forwarded data taken from the other input in ``uk_box``", ``watch``, "fails at step 3
+   (watched-head rule, run before the flush rule was added)"
 
 We did not find out whether the owner-release test bug can lose or misroute a flit, or
 only breaks a strengthening assertion.
