@@ -341,6 +341,14 @@ It then checks that over every input queue, output flop and the injection link t
 is at most one copy of each watched head, none before it is sent and none once it has
 reached an egress port, so each reaches an egress port at most once.
 
+Task ``pairorder`` adds the order of the pair. It also assumes that both headers share
+the packet type, destination, source, broadcast mask and path bit, as the packets of one
+pair on one path do. A live copy is one in an output flop that reaches a receiver, or in
+a queue of a live input whose route is not empty. Each live copy has a rank that falls
+along the links, from the injection link through the input queue and the output flop of
+each stage. The first header must be strictly ahead of the second, or ahead of it in
+the same queue, and no live copy of it may be left once the second has arrived.
+
 The other fabric tasks run the concrete boxes.
 
 ``uk_fabric_formal`` connects each port to a sender that obeys its credits and to a

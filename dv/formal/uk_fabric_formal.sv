@@ -836,6 +836,7 @@ module uk_fabric_formal
             assert (rank[0] < rank[1] || (queued == 2'b11 && queue[0] == queue[1] &&
                     rank[0] == rank[1] && first_ahead));
           end
+          assert (!head_injected_q[1] || head_injected_q[0]);
           if (head_delivered_q[1] != '0) begin
             assert (!live[0]);
           end
