@@ -399,7 +399,7 @@ Results
    "credit conservation on every link, switch states, watched pair (once per port, reachable ports, partition, order), one source with stage m and stage 0 in the path", ``uk_fabric``, "8 ports, 16 boxes, port 0 sends at most three flits, one partition, every stage-m box enabled, no bypass, fault or dead mark", abc bmc3, 13 cycles from reset, no counterexample, "96 s (task ``path``)"
    "cover: a two-flit worm's tail through an enabled stage-m box and an in-path stage-0 box, every credit home", ``uk_fabric``, "same as ``path``", smtbmc boolector, 15 cycles, reached at cycle 14, "135 s (task ``pathreach``)"
    "cover: that tail's arrival at its egress port", ``uk_fabric``, "same as ``path``", smtbmc boolector, 15 cycles, reached at cycle 11, in ``pathreach``
-   "watched heads: at most one copy of each over every queue, output flop and the injection link, none before it is sent, none after it arrives, so each reaches an egress port at most once", "``uk_fabric``, boxes replaced by the contract and its watched-head rule", "8 ports, 16 boxes, as ``links``, two unicast watched headers", "smtbmc yices, k-induction", "unbounded (k = 4)", HEADS_RESULT
+   "watched heads: at most one copy of each over every queue, output flop and the injection link, none before it is sent, none after it arrives, so each reaches an egress port at most once", "``uk_fabric``, boxes replaced by the contract and its watched-head rule", "8 ports, 16 boxes, as ``links``, two unicast watched headers", "smtbmc yices, k-induction", "unbounded (k = 4)", "not finished (Deeper runs)", "see Deeper runs"
 
 The whole target took 7 min 10 s under ``taskset -c 2,3`` on a machine with a load
 average of 18 to 25, before ``path`` and ``pathreach`` (231 s more on one core at a load
@@ -409,7 +409,11 @@ and the box's ``reach`` 4 s, measured with ``/usr/bin/time`` around ``sby``. The
 cycles of reset shows as a counterexample rather than as a failed induction step.
 
 Credit conservation and the partition boundary on the fabric are proved unbounded by
-composition. LINKS_RESULT
+composition. The watched-head rule carries flit identity into the same abstract fabric
+(task ``heads``), but that proof did not finish at this revision (Deeper runs), so the
+watched pair's delivery and order across the fabric are not yet proved unbounded. They
+rest on the bounded tasks, the box proofs, the box checkers on all 224 boxes in every
+top-level test, and the tests.
 
 Within 7 cycles (8 with no dead mark) a concrete packet reaches a port only through
 bypassed stage-m and stage-0 boxes. Tasks ``path`` and ``pathreach`` constrain the
@@ -429,14 +433,15 @@ the box takes its target in the first cycle after reset. A switch in mid-run pas
 the hold, drain, switch and resync states before a port may send a head, which pushes
 such a crossing well past 12 cycles, so that case is left to the compositional proof.
 
-.. csv-table:: Deeper bounded runs (``make formal-deep``, abc bmc3)
+.. csv-table:: Runs outside CI (``make formal-deep``), abc bmc3 unless noted
    :header: task, configuration, depth, result, time
 
    ``pathdeep``, "as ``path``", 16 cycles, "counterexample at cycle 14 on the order check", "790 s of abc to the counterexample"
    ``pathsame``, "as ``path``, order checked only for two words whose worms share the stage-m path bit", 16 cycles, "not finished: no counterexample in cycles 0 to 12, stopped in cycle 13 after 22 min on a loaded machine", "276 s of abc to cycle 12"
    ``bmcdeep``, "as ``bmc``", 12 cycles, "not finished: no counterexample in cycles 0 to 6, stopped in cycle 7 after 27 min on a loaded machine", "5 s of abc to cycle 6"
    ``orderdeep``, "as ``order``", 12 cycles, not run in this revision, none
-   ``pairorder``, "as ``links``, with the order of the watched heads", unbounded (k = 4), PAIRORDER_RESULT
+   ``heads``, "as ``links``, with the watched heads, smtbmc yices", unbounded (k = 4), "not finished: the base case stayed in step 3 for over 40 min on a loaded machine, and a trial at k = 3 passed its base case but its induction step was still in the solver after 40 min", "no figure"
+   ``pairorder``, "as ``heads``, with the order of the pair", unbounded (k = 4), "not finished: the first run failed induction on a start state with the second header sent before the first, and the run with that strengthening was still in the solver after 40 min", "no figure"
 
 The counterexample of ``pathdeep`` is a limit of the harness's order check, not a lost or
 duplicated flit. Port 0 opens a worm A with path bit 0 and, before A's tail, sends a
@@ -444,9 +449,10 @@ single-flit packet B whose header is the first watched word, with path bit 1, th
 single-flit packet C, the second watched word, with path bit 0 and a broadcast mask that
 forks at stage 0. The box closes A with an aborted tail. B is exchanged at stage m and C
 goes straight, so they meet only at the stage-0 box of port 0, on different inputs, and
-C, a broadcast head, leaves first. The fabric keeps order only along one path. The order
-of a pair across a change of its path bit rests on the order check per source in
-``uk_ni_rx``, and task ``pathsame`` restricts the check to one path.
+C, a broadcast head, leaves first. The fabric alone does not keep the order of two
+packets on different paths, as this trace shows. The ports' order per pair is kept end
+to end by the order check per source in ``uk_ni_rx`` and by retransmission, and task
+``pathsame`` restricts the harness's check to one path.
 
 In simulation each checker covers the antecedent of each of its implications. The counts
 below are summed over every instance, from passing runs of the coverage build.
