@@ -248,8 +248,9 @@ Formal proofs
 ``make formal`` runs SymbiYosys on one ``uk_box`` and on ``uk_fabric`` at 8 ports, with
 the harnesses in ``dv/formal``. Each harness states its properties as expressions checked
 every cycle, which is what ``read_slang`` accepts, and the same properties are concurrent
-SVA in ``dv/sva/uk_box_inv_chk.sv`` and ``dv/sva/uk_fabric_inv_chk.sv``, bound in every
-top-level test. Any task result other than PASS, or a missing tool, fails the target.
+SVA in ``dv/sva/uk_box_inv_chk.sv``, ``dv/sva/uk_box_watch_chk.sv`` and
+``dv/sva/uk_fabric_inv_chk.sv``, bound in every top-level test. Any task result other
+than PASS, or a missing tool, fails the target.
 
 Box harness
 -----------
@@ -425,8 +426,8 @@ credits are all home at cycle 14. In CI the assertions of ``path`` reach 13 cycl
 Deeper runs
 -----------
 
-``make formal-deep`` runs the concrete tasks past those cycles, one after another on one
-core each, outside CI. A bound of 12 cycles checks the tail's arrival through an enabled
+``make formal-deep`` runs, outside CI and one after another on one core each, the
+concrete tasks past those cycles and the watched-head tasks of the abstract fabric. A bound of 12 cycles checks the tail's arrival through an enabled
 stage-m box and an in-path stage-0 box. In ``bmcdeep`` and ``orderdeep`` the enables and
 bypasses are free at reset and held, so the solver may put both boxes in the path, and
 the box takes its target in the first cycle after reset. A switch in mid-run passes
@@ -484,7 +485,8 @@ Limits of the harnesses
   empty. Its cover counts were not measured.
 * The fabric checker in simulation checks conservation only between two boxes and skips
   a link after a parity, overflow or watchdog event until its credits are home. The
-  watched pair has no simulation form, because simulated data words are not unique.
+  watched pair and the watched heads of ``heads`` have no simulation form, because
+  simulated data words and headers are not unique.
 
 .. csv-table:: Deliberate test bugs in copies of the RTL against ``make formal`` tasks
    :header: test bug, task, result
