@@ -441,7 +441,7 @@ such a crossing well past 12 cycles, so that case is left to the compositional p
    ``pathsame``, "as ``path``, order checked only for two words whose worms share the stage-m path bit", 16 cycles, "not finished: no counterexample in cycles 0 to 12, stopped in cycle 13 after 22 min on a loaded machine", "276 s of abc to cycle 12"
    ``bmcdeep``, "as ``bmc``", 12 cycles, "not finished: no counterexample in cycles 0 to 6, stopped in cycle 7 after 27 min on a loaded machine", "5 s of abc to cycle 6"
    ``orderdeep``, "as ``order``", 12 cycles, not run in this revision, none
-   ``heads``, "as ``links``, with the watched heads, smtbmc yices", unbounded (k = 4), "not finished: the base case was still in step 3 after 75 min on a loaded machine, and a trial at k = 3 passed its base case but its induction step was still in the solver after 55 min", "no figure"
+   ``heads``, "as ``links``, with the watched heads, smtbmc yices", unbounded (k = 4), "not finished: the base case was still in step 3 after 75 min on a loaded machine, and a trial at k = 3 passed its base case but its induction step was still in the solver after 50 min", "no figure"
    ``pairorder``, "as ``heads``, with the order of the pair", unbounded (k = 4), "induction step fails: the first run on a start state with the second header sent before the first, the run with that strengthening on a start state with the two copies in one queue pair on different VCs", "36 min wall on a loaded machine for the second run"
 
 Both induction failures of ``pairorder`` start from states that, by our reading of the
