@@ -249,8 +249,9 @@ Formal proofs
 ``make formal`` runs SymbiYosys on one ``uk_box`` and on ``uk_fabric`` at 8 ports, with
 the harnesses in ``dv/formal``. Each harness states its properties as expressions checked
 every cycle, which is what ``read_slang`` accepts, and the same properties are concurrent
-SVA in ``dv/sva/uk_box_inv_chk.sv`` and ``dv/sva/uk_fabric_inv_chk.sv``, bound in every
-top-level test. Any task result other than PASS, or a missing tool, fails the target.
+SVA in ``dv/sva/uk_box_inv_chk.sv``, ``dv/sva/uk_box_watch_chk.sv`` and
+``dv/sva/uk_fabric_inv_chk.sv``, bound in every top-level test. Any task result other
+than PASS, or a missing tool, fails the target.
 
 Box harness
 -----------
@@ -293,6 +294,26 @@ after it), output worm state, framing, parity and reset values, and the source b
 head leaving a forced box. The same module is included in ``uk_box_inv_chk``, so it also
 runs on all 224 boxes in every top-level test.
 
+Task ``watch`` proves the contract's watched-head rule (``uk_box_watch_contract``) on the
+same box with every input free. Two distinct header words are chosen once as free
+constants. They carry the watched source and sequence value together with the tag, so
+every copy of a watched head keeps its route. The rule keeps a mark queue per input and
+VC, one cycle behind the FIFO like ``uk_box_watch``, with a mark for each watched head
+the box accepts. It states:
+
+* A watched head on an output is the entry that one input popped in the cycle before,
+  on the same VC, marked with that header, while that input was live, and the output is
+  in the route its tag selects from that input. The route is empty where the box's own
+  link label shows the head as misrouted.
+* A dead input drops one entry each cycle until its FIFO is empty.
+
+Every mark leaves its queue once and in queue order, so a watched head leaves each box
+once, in order, and only on its route, and no other flit becomes a watched head.
+Strengthening assertions tie each mark to the FIFO slot it stands for, with the route
+and drop bits the box stored. ``uk_box_watch_chk`` (``dv/sva``) states both rules as
+concurrent SVA on every box in simulation. There each input's next head becomes a
+watched header whenever the box is empty, because simulated headers are not unique.
+
 Fabric harness
 --------------
 
@@ -306,6 +327,29 @@ demultiplexers, switch sequencers, revival, drain and status logic stay concrete
 dead marks, stage-m enables and faults, stage-0 bypasses and exchange flags are free in
 every cycle. ``read_slang`` drops ``anyseq`` attributes, so the free outputs come from
 the empty module ``uk_free``, which the script cuts to free inputs.
+
+Task ``heads`` runs the abstract fabric of ``links`` with each box also bound by the
+watched-head rule that task ``watch`` proves on the concrete box, so the rule is added
+only where it is used. The harness chooses two distinct watched header words once and
+holds every box's copy of them equal to its own. It assumes:
+
+* Each watched header is unicast, an acknowledgment or a data header with a zero
+  broadcast mask, because a multicast head is copied at a box and its copies go to
+  different ports.
+* Each is sent at most once, only as a head on the watched port and VC, and the first
+  is sent before the second. Every other source sends any other heads.
+
+It then checks that over every input queue, output flop and the injection link there
+is at most one copy of each watched head, none before it is sent and none once it has
+reached an egress port, so each reaches an egress port at most once.
+
+Task ``pairorder`` adds the order of the pair. It also assumes that both headers share
+the packet type, destination, source, broadcast mask and path bit, as the packets of one
+pair on one path do. A live copy is one in an output flop that reaches a receiver, or in
+a queue of a live input whose route is not empty. Each live copy has a rank that falls
+along the links, from the injection link through the input queue and the output flop of
+each stage. The first header must be strictly ahead of the second, or ahead of it in
+the same queue, and no live copy of it may be left once the second has arrived.
 
 The other fabric tasks run the concrete boxes.
 
@@ -344,6 +388,7 @@ Results
    "contract: output credit counter, zero in resync and full after it", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
    "contract: output worm state, framing, parity and reset values", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
    "contract: a head leaving a forced box keeps its input's source bit", ``uk_box``, "8 ports, every stage and box", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, in ``contract``
+   "contract: a watched head leaves only as an entry popped from a live input with that header, on its route, and a dead input drops one entry a cycle", ``uk_box``, "8 ports, every stage and box, every input free but the firewall bit, two free watched headers", "smtbmc yices, k-induction", "unbounded (k = 5)", proved, "33 s CPU (task ``watch``)"
    "credit conservation on every link and every injection link into an active stage-m box, per VC", "``uk_fabric``, boxes replaced by the contract", "8 ports, 16 boxes, dead marks, enables, faults, bypasses and exchange flags free every cycle, partitions held", "smtbmc yices, k-induction", "unbounded (k = 4)", proved, "47 s (task ``links``)"
    "a head leaving a forced box keeps its source bit (partition boundary)", "``uk_fabric``, boxes replaced by the contract", same, "smtbmc yices, k-induction", "unbounded (k = 4)", proved, in ``links``
    "reachability with switching: a checked flit behind a stage-m box that switched in, the same at level 0, a head leaving a forced box", "``uk_fabric``, boxes replaced by the contract", "8 ports, 16 boxes", smtbmc yices, 10 cycles, all reached by step 9, "58 s (task ``switch``)"
@@ -355,22 +400,66 @@ Results
    reachability covers, ``uk_fabric``, "8 ports, 16 boxes", smtbmc yices, "8 cycles, no dead mark", all reached by cycle 7, "161 s (task ``reach``)"
    "credit conservation on every link, switch states, watched pair (once per port, reachable ports, partition, order), one source with stage m and stage 0 in the path", ``uk_fabric``, "8 ports, 16 boxes, port 0 sends at most three flits, one partition, every stage-m box enabled, no bypass, fault or dead mark", abc bmc3, 13 cycles from reset, no counterexample, "96 s (task ``path``)"
    "cover: a two-flit worm's tail through an enabled stage-m box and an in-path stage-0 box, every credit home", ``uk_fabric``, "same as ``path``", smtbmc boolector, 15 cycles, reached at cycle 14, "135 s (task ``pathreach``)"
+   "cover: that tail's arrival at its egress port", ``uk_fabric``, "same as ``path``", smtbmc boolector, 15 cycles, reached at cycle 11, in ``pathreach``
+   "watched heads: at most one copy of each over every queue, output flop and the injection link, none before it is sent, none after it arrives, so each reaches an egress port at most once", "``uk_fabric``, boxes replaced by the contract and its watched-head rule", "8 ports, 16 boxes, as ``links``, two unicast watched headers", "smtbmc yices, k-induction", "unbounded (k = 4)", "not finished (Deeper runs)", "see Deeper runs"
 
 The whole target took 7 min 10 s under ``taskset -c 2,3`` on a machine with a load
 average of 18 to 25, before ``path`` and ``pathreach`` (231 s more on one core at a load
-of 23) were added. The box's ``delivery`` task uses k = 5 so that a fault within four
+of 23) were added. The target was not timed again after ``watch`` was added. On a
+machine with a load average of 40 to 50, ``watch`` took 33 s of CPU time, ``links`` 19 s
+and the box's ``reach`` 4 s, measured with ``/usr/bin/time`` around ``sby``. The box's ``delivery`` task uses k = 5 so that a fault within four
 cycles of reset shows as a counterexample rather than as a failed induction step.
 
 Credit conservation and the partition boundary on the fabric are proved unbounded by
-composition. The watched pair's delivery and order are not: the box contract has no rule
-about flit data, so the abstract fabric cannot carry the pair. Within 7 cycles (8 with
-no dead mark) a concrete packet reaches a port only through bypassed stage-m and stage-0
-boxes. Tasks ``path`` and ``pathreach`` constrain the fabric to one source and fixed
-enables so that a two-flit worm crosses all four stages, stage m and stage 0 in the path,
-and its credits come home at cycle 14. Their assertions reach 13 cycles, one short of
-that cover. Delivery and order across the fabric with free enables, dead marks and
-partitions rest on the box proofs, the box checker on all 224 boxes in every top-level
-test, and the tests.
+composition. The watched-head rule carries flit identity into the same abstract fabric
+(task ``heads``), but that proof did not finish at this revision (Deeper runs), so the
+watched pair's delivery and order across the fabric are not yet proved unbounded. They
+rest on the bounded tasks, the box proofs, the box checkers on all 224 boxes in every
+top-level test, and the tests.
+
+Within 7 cycles (8 with no dead mark) a concrete packet reaches a port only through
+bypassed stage-m and stage-0 boxes. Tasks ``path`` and ``pathreach`` constrain the
+fabric to one source and fixed enables so that a two-flit worm crosses all four stages,
+stage m and stage 0 in the path. The worm's tail first reaches its egress port at cycle
+11, because ports send nothing in the first two cycles and every box adds two, and its
+credits are all home at cycle 14. In CI the assertions of ``path`` reach 13 cycles.
+
+Deeper runs
+-----------
+
+``make formal-deep`` runs, outside CI and one after another on one core each, the
+concrete tasks past those cycles and the watched-head tasks of the abstract fabric. A bound of 12 cycles checks the tail's arrival through an enabled
+stage-m box and an in-path stage-0 box. In ``bmcdeep`` and ``orderdeep`` the enables and
+bypasses are free at reset and held, so the solver may put both boxes in the path, and
+the box takes its target in the first cycle after reset. A switch in mid-run passes
+the hold, drain, switch and resync states before a port may send a head, which pushes
+such a crossing well past 12 cycles, so that case is left to the compositional proof.
+
+.. csv-table:: Runs outside CI (``make formal-deep``), abc bmc3 unless noted
+   :header: task, configuration, depth, result, time
+
+   ``pathdeep``, "as ``path``", 16 cycles, "counterexample at cycle 14 on the order check", "790 s of abc to the counterexample"
+   ``pathsame``, "as ``path``, order checked only for two words whose worms share the stage-m path bit", 16 cycles, "not finished: no counterexample in cycles 0 to 12, stopped in cycle 13 after 22 min on a loaded machine", "276 s of abc to cycle 12"
+   ``bmcdeep``, "as ``bmc``", 12 cycles, "not finished: no counterexample in cycles 0 to 6, stopped in cycle 7 after 27 min on a loaded machine", "5 s of abc to cycle 6"
+   ``orderdeep``, "as ``order``", 12 cycles, not run in this revision, none
+   ``heads``, "as ``links``, with the watched heads, smtbmc yices", unbounded (k = 4), "not finished: the base case was still in step 3 after 75 min on a loaded machine, and a trial at k = 3 passed its base case but its induction step was still in the solver after 50 min", "no figure"
+   ``pairorder``, "as ``heads``, with the order of the pair", unbounded (k = 4), "induction step fails: the first run on a start state with the second header sent before the first, the run with that strengthening on a start state with the two copies in one queue pair on different VCs", "36 min wall on a loaded machine for the second run"
+
+Both induction failures of ``pairorder`` start from states that, by our reading of the
+harness's rules, no reset reaches, so we take them as missing strengthening rather than
+a fault. This was reasoned, not proved. The next invariant it needs is that every
+copy of a watched header stays on the watched VC.
+
+The counterexample of ``pathdeep`` is a limit of the harness's order check, not a lost or
+duplicated flit. Port 0 opens a worm A with path bit 0 and, before A's tail, sends a
+single-flit packet B whose header is the first watched word, with path bit 1, then a
+single-flit packet C, the second watched word, with path bit 0 and a broadcast mask that
+forks at stage 0. The box closes A with an aborted tail. B is exchanged at stage m and C
+goes straight, so they meet only at the stage-0 box of port 0, on different inputs, and
+C, a broadcast head, leaves first. The fabric alone does not keep the order of two
+packets on different paths, as this trace shows. The ports' order per pair is kept end
+to end by the order check per source in ``uk_ni_rx`` and by retransmission, and task
+``pathsame`` restricts the harness's check to one path.
 
 In simulation each checker covers the antecedent of each of its implications. The counts
 below are summed over every instance, from passing runs of the coverage build.
@@ -395,9 +484,15 @@ Limits of the harnesses
 * The fabric harness holds the partition masks after reset. In tasks ``links`` and
   ``switch`` the stage-m enables, faults, bypasses and dead marks switch freely, in the
   concrete tasks they are held, and the ports send good framing.
+* The watched-head rule follows heads only. Payload words across the fabric are
+  checked by the bounded tasks alone, and the watched heads of ``heads`` and
+  ``pairorder`` are unicast.
+* In simulation ``uk_box_watch_chk`` picks its watched headers only while the box is
+  empty. Its cover counts were not measured.
 * The fabric checker in simulation checks conservation only between two boxes and skips
   a link after a parity, overflow or watchdog event until its credits are home. The
-  watched pair has no simulation form, because simulated data words are not unique.
+  watched pair and the watched heads of ``heads`` have no simulation form, because
+  simulated data words and headers are not unique.
 
 .. csv-table:: Deliberate test bugs in copies of the RTL against ``make formal`` tasks
    :header: test bug, task, result
@@ -414,6 +509,10 @@ Limits of the harnesses
    "data FIFO that refuses its 4th entry", ``credits``, "fails at cycle 6 (earlier run)"
    "one credit too many on a watchdog reload in the sending cycle", ``credits``, "passes,
    because output links are never corrupted (earlier run)"
+   "route swap of a stage-m head in ``uk_box_in``", ``watch``, "fails at step 2 (stored
+   route against the tag, run before the flush rule was added)"
+   "forwarded data taken from the other input in ``uk_box``", ``watch``, "fails at step 3
+   (watched-head rule, run before the flush rule was added)"
 
 We did not find out whether the owner-release test bug can lose or misroute a flit, or
 only breaks a strengthening assertion.
