@@ -43,6 +43,7 @@ BLOCK_MAKE_OPTIONS = ["OPT_FAST=-O2", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 UNIT_RUNNERS = [
     ("unit_tests", [sys.executable, "dv/unit/run_units.py"]),
     ("model_tests", [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]),
+    ("lockstep_tests", [sys.executable, "dv/lockstep/run_tests.py"]),
 ]
 
 # Verilation itself runs on one thread unless --verilate-jobs is given. The control file
