@@ -144,6 +144,11 @@ mutants:
 synth:
 	bash syn/synth_units.sh && bash syn/summary.sh
 
+# The lockstep block in one run, from syn/lockstep/config.mk and uk_lockstep.sdc
+.PHONY: synth-lockstep
+synth-lockstep:
+	bash syn/synth.sh UNIT=uk_lockstep && bash syn/summary.sh
+
 # Layout of every unit through the whole OpenROAD flow, one run after another. Units
 # over 40,000 cells at 64 ports run at 16, and the fabric at 16 takes one hardened box
 # as a block. The fabric is synthesized with the box as a black box first, because the

@@ -37,6 +37,12 @@ fi
 mkdir -p "$work_dir"
 cd "$work_dir"
 
+# The lockstep block has a flow configuration of its own.
+config=$repo_dir/syn/config.mk
+if [[ $unit == uk_lockstep ]]; then
+  config=$repo_dir/syn/lockstep/config.mk
+fi
+
 # Yosys's abc hangs on a long TMPDIR with a dumb terminal.
 export TMPDIR=/tmp
 
@@ -44,7 +50,7 @@ export TMPDIR=/tmp
 # need more than the limit stops with an allocation error instead.
 ulimit -v $((memory_limit_gb * 1024 * 1024))
 
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo_dir/syn/config.mk"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config"
   WORK_HOME="$work_dir" NUM_CORES="$threads" "$@")
 
 # Wall time and peak memory of each step, for the summary

@@ -1,0 +1,32 @@
+LOCKSTEP_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR     := $(abspath $(LOCKSTEP_DIR)/../..)
+SRAM_DIR      = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+# DESIGN
+RTL_FILES := $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(\#\|$$\)' $(REPO_DIR)/rtl/lockstep/uk_lockstep.f))
+
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NAME     = uk_lockstep
+export DESIGN_NICKNAME = uk_lockstep
+export VERILOG_FILES   = $(RTL_FILES)
+export VERILOG_DEFINES = -D UK_SRAM_MACRO
+export SDC_FILE        = $(LOCKSTEP_DIR)/uk_lockstep.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_ARGS         = -noabc
+
+# EPOCH BUFFER MACROS
+SRAM_MACROS = RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_1024x16_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS       = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_LIBS      = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS  = $(ADDITIONAL_LIBS)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+
+# CORNERS
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
