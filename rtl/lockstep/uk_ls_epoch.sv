@@ -41,20 +41,41 @@ module uk_ls_epoch
   assign replaying   = write_count < release_count_q;
 
   // REPLAY COMPARE
-  // The reference read on port A returns in the cycle after the beat, where the decoded
-  // word is compared with the registered beat.
+  // The reference read on port A returns in the cycle after the beat, where the stored word
+  // is compared with the code word of the registered beat.
   typedef struct packed {
     uk_ls_stored_beat_t         beat;
+    logic [CheckWidth-1:0]      check;
     logic [BufferAddrWidth-1:0] slot;
     logic [OffsetWidth-1:0]     offset;
   } compare_t;
 
-  logic           compare_valid_q;
-  compare_t       compare_q;
-  uk_ls_decoded_t reference;
-  logic           command;
-  logic           compare_valid;
-  logic           beat_mismatch;
+  localparam int unsigned TreeLevels = $clog2(CodeWidth);
+
+  function automatic logic two_or_more(input logic [CodeWidth-1:0] bits);
+    logic [2**TreeLevels-1:0] any;
+    logic [2**TreeLevels-1:0] many;
+    any  = (2 ** TreeLevels)'(bits);
+    many = '0;
+    for (int level = TreeLevels - 1; level >= 0; level--) begin
+      for (int unsigned index = 0; index < 2 ** level; index++) begin
+        many[index] = many[2*index] || many[2*index+1] || (any[2*index] && any[2*index+1]);
+        any[index]  = any[2*index] || any[2*index+1];
+      end
+    end
+    return many[0];
+  endfunction
+
+  logic                           compare_valid_q;
+  compare_t                       compare_q;
+  // Only the error flags of the decoded reference are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  uk_ls_decoded_t                 reference;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           command;
+  logic                           compare_valid;
+  logic                           beat_mismatch;
+  logic           [CodeWidth-1:0] difference;
 
   assign reference = secded_decode(
       ram_epoch_data_i[StoredWidth-1:0], ram_epoch_data_i[StoredWidth+:CheckWidth]
@@ -64,8 +85,13 @@ module uk_ls_epoch
   // A rollback in the cycle of a compare moves the write pointer under the read, so the
   // compare is discarded and the re-execution is compared again.
   assign compare_valid = compare_valid_q && !command;
-  assign beat_mismatch = compare_valid && !reference.uncorrected &&
-      (reference.beat != compare_q.beat);
+
+  // The macro output arrives late in the cycle, so the mismatch is taken from the code
+  // words instead of the corrected beat. A word that differs from the code word of the beat
+  // in one bit decodes to the beat, one that differs in two bits is uncorrected, and one
+  // that differs in more and is not uncorrected decodes to another beat.
+  assign difference = ram_epoch_data_i[CodeWidth-1:0] ^ {compare_q.check, compare_q.beat};
+  assign beat_mismatch = compare_valid && !reference.uncorrected && two_or_more(difference);
 
   // BEAT FROM THE VOTE
   // The RAM request does not wait for the compare of the beat before, so the path from the
@@ -167,6 +193,7 @@ module uk_ls_epoch
   always_ff @(posedge clk_i) begin
     if (replay_read) begin
       compare_q.beat   <= vote_epoch_beat_i.beat;
+      compare_q.check  <= check;
       compare_q.slot   <= write_ptr_q[BufferAddrWidth-1:0];
       compare_q.offset <= write_count;
     end
@@ -196,12 +223,11 @@ module uk_ls_epoch
 
   // EVENTS AND STATUS
   uk_ls_epoch_event_t  event_q;
-  uk_ls_epoch_status_t status_q;
+  uk_ls_epoch_status_t status;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_q  <= '0;
-      status_q <= '0;
+      event_q <= '0;
     end else begin
       event_q.commit             <= commit;
       event_q.number             <= vote_epoch_beat_i.beat.data[EpochWidth-1:0];
@@ -210,16 +236,19 @@ module uk_ls_epoch
       event_q.memory.corrected   <= compare_valid_q && reference.corrected;
       event_q.memory.uncorrected <= compare_valid_q && reference.uncorrected;
       event_q.memory.slot        <= compare_q.slot;
-      status_q.replaying         <= OffsetWidth'(write_ptr_d - commit_ptr_d) < release_count_d;
-      status_q.halted            <= halted_d;
-      status_q.release_count     <= release_count_d;
     end
   end
+
+  // The status is decoded from the pointer flops, which hold the same values as flops
+  // loaded from the next-state logic would, without the path from the compare.
+  assign status.replaying       = replaying;
+  assign status.halted          = halted_q;
+  assign status.release_count   = release_count_q;
 
   // OUTPUTS
   assign epoch_vote_room_o      = room_q;
   assign epoch_egress_release_o = release_ptr_q;
   assign epoch_all_event_o      = event_q;
-  assign epoch_csr_status_o     = status_q;
+  assign epoch_csr_status_o     = status;
 
 endmodule
