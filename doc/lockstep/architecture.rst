@@ -69,6 +69,9 @@ Every signal between two units is launched from a flip-flop, with these exceptio
   output.
 - ``ls_replica_tready_o`` is a decode of the recovery unit's mode flop and the FIFO's
   count flop, with no path from an input, so a mode change acts in its first cycle.
+- ``epoch_csr_status`` is decoded from the epoch unit's pointer and halt flops. It holds
+  the values that flops loaded from the pointers' next state would hold, and it keeps the
+  replay compare, which starts at the late macro output, off the status path.
 
 The cycle budget from the last replica's beat to the egress, with the other two beats
 already at their FIFO heads and the sink ready:
@@ -333,7 +336,7 @@ port                         dir type                      meaning              
 ``epoch_vote_room_o``        out logic                     the buffer can take a beat     flop
 ``epoch_egress_release_o``   out ``[BufferPtrWidth-1:0]``  slots released                 flop, from c3
 ``epoch_all_event_o``        out ``uk_ls_epoch_event_t``   commit, mismatch, memory error pulse
-``epoch_csr_status_o``       out ``uk_ls_epoch_status_t``  replay, halt, release count    flop
+``epoch_csr_status_o``       out ``uk_ls_epoch_status_t``  replay, halt, release count    decode of flops
 ``epoch_ram_request_o``      out ``uk_ls_ram_request_t``   port A request, combinational  c2
 ``ram_epoch_data_i``         in  ``[RamWidth-1:0]``        port A read data               c3
 ============================ === ========================= ============================== =============
@@ -394,7 +397,7 @@ port                       dir type                        meaning              
 ``vote_all_event_i``       in  ``uk_ls_vote_event_t``      dissents, splits, offsets                           c2
 ``vote_all_sync_i``        in  ``[NumReplicas-1:0]``       in-sync set                                         flop
 ``epoch_all_event_i``      in  ``uk_ls_epoch_event_t``     mismatch, replay memory errors                      pulse
-``epoch_csr_status_i``     in  ``uk_ls_epoch_status_t``    replay, halt, release count                         flop
+``epoch_csr_status_i``     in  ``uk_ls_epoch_status_t``    replay, halt, release count                         decode of flops
 ``egress_csr_memory_i``    in  ``uk_ls_memory_event_t``    egress memory errors                                pulse
 ``recovery_csr_status_i``  in  ``uk_ls_recovery_status_t`` state, sets, checkpoint, scores                     flop
 ``recovery_csr_event_i``   in  ``uk_ls_recovery_event_t``  rollback, resync, retire, stop                      pulse

@@ -1,0 +1,119 @@
+=============================
+Lockstep controller synthesis
+=============================
+
+We synthesize and time ``uk_lockstep`` with the OpenROAD flow on IHP SG13G2 at 80 MHz
+(12.5 ns), as one run from its own flow configuration (``syn/lockstep/config.mk``) and
+constraint file (``syn/lockstep/uk_lockstep.sdc``). ``make synth-lockstep`` calls
+``syn/synth.sh UNIT=uk_lockstep``, which picks that configuration and works in
+``build/syn/uk_lockstep``, and then prints the row with ``syn/summary.sh``. The cell and
+macro views are read from the PDK where they lie.
+
+Synthesis
+=========
+
+Flow settings
+-------------
+
+* The slang front end reads ``rtl/lockstep/uk_lockstep.f`` with ``UK_SRAM_MACRO``
+  defined. Synthesis keeps the hierarchy and uses ``SYNTH_ARGS = -noabc``.
+* The epoch buffer is one ``RM_IHPSG13_2P_1024x32_c2_bm_bist`` (RAM bits 31 to 0) and two
+  ``RM_IHPSG13_2P_1024x16_c2_bm_bist`` (bits 47 to 32 and 63 to 48).
+* Timing uses the slow corner (1.08 V, 125 C) and the fast corner (1.32 V, -40 C for the
+  cells, -55 C for the macros).
+
+Constraints
+-----------
+
+The replicas, the sink and the APB master are taken to launch and capture through their
+own registers on the same edge, and a fifth of the period is left to them and to the
+wires outside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk_i``
+     - 12.5 ns, ideal before clock tree synthesis
+   * - input delay, maximum / minimum
+     - 2.5 ns / 0.2 ns on every input but ``clk_i``
+   * - output delay, maximum / minimum
+     - 2.5 ns / -0.2 ns (a 0.2 ns hold time at the receiver)
+   * - input driver
+     - ``sg13g2_buf_4``
+   * - output load
+     - 10 fF
+
+``rst_ni`` is a false path, because it is asserted asynchronously and released through
+the two-flop reset synchronizer. Before placement the synchronized reset is one
+unbuffered net to 1,073 pins, so the run times data pins only and leaves recovery and
+removal out.
+
+Results
+-------
+
+The figures come from ``make synth-lockstep`` on revision ``b59f6fe`` with three threads.
+Slacks are in ns and are the worst over all data paths, with ideal clocks and no wire
+load. The cell count includes the macros, and the area is the sum of cell and macro
+areas (the three macros take about 575,000 um2 of it).
+
+============================== ===========
+item                           value
+============================== ===========
+cells                          28,669
+area (um2)                     1,157,812
+macros                         3
+setup, slow                    1.83
+setup, fast                    8.38
+hold, slow                     -0.57
+hold, fast                     -0.20
+hold at flip-flops and outputs 0.07 slow, -0.09 fast
+run time                       2.0 min, 0.25 GB peak
+============================== ===========
+
+* The worst setup path starts at the port A read data of the 1024x32 macro, which comes
+  out 7.44 ns after the clock at the slow corner. It runs through the syndrome of the
+  replay reference in ``uk_ls_epoch`` (its uncorrected flag) and the replay mismatch to
+  the enable of the write pointer (``write_ptr_q``).
+* Hold misses at the data and address pins of the macros, behind the flip-flops of
+  ``vote_epoch_beat`` with no logic in between. The 0.09 ns at the fast corner is on a
+  path to a flip-flop or an output, which the report does not list. Both are left to the
+  hold repair of the layout flow (``HOLD_SLACK_MARGIN`` is 0.2 ns).
+* The reset net and other nets of high fanout break the slew, capacitance and fanout
+  limits before buffering.
+
+Replay compare
+--------------
+
+The first run, on revision ``85b46af``, missed setup at the slow corner by 0.87 ns at four
+endpoints (fast corner 7.29 ns, 28,134 cells). Every failing path started at the same
+macro output. It went through the full decode and correction of the replay reference,
+the compare with the registered beat, the pointer next-state logic and, on the worst
+path, the subtract and compare that loaded the ``replaying`` status flop. The release
+pointer missed by 0.04 ns on the same path.
+
+We changed two things in ``uk_ls_epoch``, and neither adds a cycle:
+
+* The mismatch is taken from the code words. The check bits of the beat are registered
+  with it, and a mismatch is a stored word that is not uncorrected and differs from the
+  beat's code word in two or more bits. This equals the compare of the corrected beat
+  for every stored word and beat. We proved it once with ``yosys-abc iprove`` on a miter
+  of the two expressions over all 97 input bits, outside any make target. The same miter
+  with the new expression inverted was found satisfiable.
+* ``epoch_csr_status`` is decoded from the pointer and halt flops instead of flops
+  loaded from their next state, which hold the same values in every cycle.
+
+We did not add a pipeline stage to the compare. A mismatch must hold back the release
+of the beat written in the cycle it is found and the commit of a marker that follows the
+last replayed beat, and a compare one cycle later would miss both. The latency from the
+last replica's beat to egress valid stays at 5 cycles (the target is at most 8), with
+one beat per cycle.
+
+Not done
+--------
+
+* The block is not laid out. The configuration has no floorplan or power grid settings,
+  and the 1.83 ns of setup slack are before wires and buffering.
+* Recovery and removal are not checked, and no gate-level simulation of this netlist was
+  run.
