@@ -211,24 +211,24 @@ Counterexamples
 ===============
 
 Each counterexample became a fix of the rules above and a directed test of the block's
-top-level testbench. LS-1 to LS-4 were found by the model with the plan's rules. The rules
+top-level testbench, except LS-5, LS-10 and LS-11, which have no test yet. LS-1 to LS-4 were found by the model with the plan's rules. The rules
 that the design review had already added were each turned off in a variant run, and the
 model found the failure that the review describes, so each of those needs a test too.
 
 .. csv-table::
    :header: id, case, fix, test
 
-   LS-1, "A split rolls back replicas A and B with C retired. A restores and raises acknowledge, and B never acknowledges. B's timeout retires it, one live replica is left, and the stop drops A's request while A's acknowledge is rising. The controller then sees an acknowledge with no request.", "``WAIT`` state: a dropped request waits for the replica to have seen it low and for acknowledge low, and accepts a late acknowledge", ``test_ls_stop_during_ack``
-   LS-2, "Two live replicas after reset. B offers an inserted beat before its first marker. The first vote splits, the FIFOs are flushed, and B's next marker is one epoch behind A's, so every later vote splits until the rollback limit (run ``ls_no_start_align``).", "markers carry their epoch, and before the first commit a vote of two epochs drops the older heads instead of splitting", ``test_ls_start_marker_skew``
-   LS-3, "C retired at start and readmitted. A split rolls back A and B while B is stalled, A never acknowledges and is retired, and the controller stops. At the restart C is resynced from B while B is still being rolled back, B's stall times the resync out with no other source, C is retired and the controller stops again.", "the readmitted replicas are resynced after the rollback completes, from a restored source", ``test_ls_restart_readmit``
-   LS-4, "Restart with A alone live and C readmitted. The rollback of A completes and the live-count check stops the controller before C's resync starts.", "the count of live replicas is checked when the controller returns to ``RUN`` and at a retire, never between the rollback and the resync of a restart", ``test_ls_restart_one_live``
-   LS-5, "Variant without the FIFO flush at the rising request: a beat that B sent before its restore is still in its FIFO and is voted after the rollback.", "flush at the rising request (plan)", ``test_ls_rollback_flush``
-   LS-6, "Variant that discards until acknowledge is seen low (LR-3): a replica drops acknowledge and offers its first beat at once, the beat is discarded, and the next vote splits without a fault.", "discard until acknowledge rises, then hold (LR-3)", ``test_ls_first_beat_after_ack``
-   LS-7, "Variant without the resync retry (LR-7): the source of a resync stalls, and the healthy target is retired.", "retry from the other in-sync source (LR-7)", ``test_ls_resync_source_stall``
-   LS-8, "Variant that rolls back on a lone head (LR-6): with three in sync, A inserts a beat at the end of an epoch while B and C have nothing to send, and one fault causes a rollback.", "a lone head whose two peers timed out is the dissent (LR-6)", ``test_ls_lone_head``
-   LS-10, "Pipeline variant without the hold of the release: beat 0 of a replay with a release count of 1 differs, and beat 1, the first new one, is written and released in the cycle of beat 0's compare.", "hold the release of a beat written in the cycle of a mismatch (architecture, Pipeline)", ``test_ls_replay_mismatch_release``
-   LS-11, "Pipeline variant that commits a marker in the cycle of a mismatch: the last beat of a fully released epoch differs in its replay, and the marker behind it commits.", "no commit in the cycle of a mismatch (architecture, Epoch to recovery)", ``test_ls_replay_mismatch_marker``
-   LS-9, "Variant whose restart does not resync readmitted replicas (LR-4): with one live replica left and two readmitted, the restart stops again although two replicas are usable.", "readmitted replicas are resynced at the end of the restart's rollback (LR-4, LS-3)", ``test_ls_restart_two_readmitted``
+   LS-1, "A split rolls back replicas A and B with C retired. A restores and raises acknowledge, and B never acknowledges. B's timeout retires it, one live replica is left, and the stop drops A's request while A's acknowledge is rising. The controller then sees an acknowledge with no request.", "``WAIT`` state: a dropped request waits for the replica to have seen it low and for acknowledge low, and accepts a late acknowledge", ``test_ls_protocol.test_ls_stop_during_ack``
+   LS-2, "Two live replicas after reset. B offers an inserted beat before its first marker. The first vote splits, the FIFOs are flushed, and B's next marker is one epoch behind A's, so every later vote splits until the rollback limit (run ``ls_no_start_align``).", "markers carry their epoch, and before the first commit a vote of two epochs drops the older heads instead of splitting", ``test_ls_protocol.test_ls_start_marker_skew``
+   LS-3, "C retired at start and readmitted. A split rolls back A and B while B is stalled, A never acknowledges and is retired, and the controller stops. At the restart C is resynced from B while B is still being rolled back, B's stall times the resync out with no other source, C is retired and the controller stops again.", "the readmitted replicas are resynced after the rollback completes, from a restored source", ``test_ls_protocol.test_ls_restart_readmit``
+   LS-4, "Restart with A alone live and C readmitted. The rollback of A completes and the live-count check stops the controller before C's resync starts.", "the count of live replicas is checked when the controller returns to ``RUN`` and at a retire, never between the rollback and the resync of a restart", ``test_ls_protocol.test_ls_restart_one_live``
+   LS-5, "Variant without the FIFO flush at the rising request: a beat that B sent before its restore is still in its FIFO and is voted after the rollback.", "flush at the rising request (plan)", no test yet
+   LS-6, "Variant that discards until acknowledge is seen low (LR-3): a replica drops acknowledge and offers its first beat at once, the beat is discarded, and the next vote splits without a fault.", "discard until acknowledge rises, then hold (LR-3)", ``test_ls_review.test_ls_lr3_first_beat_with_falling_acknowledge``
+   LS-7, "Variant without the resync retry (LR-7): the source of a resync stalls, and the healthy target is retired.", "retry from the other in-sync source (LR-7)", ``test_ls_review.test_ls_lr7_resync_retried_from_other_source``
+   LS-8, "Variant that rolls back on a lone head (LR-6): with three in sync, A inserts a beat at the end of an epoch while B and C have nothing to send, and one fault causes a rollback.", "a lone head whose two peers timed out is the dissent (LR-6)", ``test_ls_review.test_ls_lr6_spurious_beat_outvoted``
+   LS-10, "Pipeline variant without the hold of the release: beat 0 of a replay with a release count of 1 differs, and beat 1, the first new one, is written and released in the cycle of beat 0's compare.", "hold the release of a beat written in the cycle of a mismatch (architecture, Pipeline)", no test yet
+   LS-11, "Pipeline variant that commits a marker in the cycle of a mismatch: the last beat of a fully released epoch differs in its replay, and the marker behind it commits.", "no commit in the cycle of a mismatch (architecture, Epoch to recovery)", no test yet
+   LS-9, "Variant whose restart does not resync readmitted replicas (LR-4): with one live replica left and two readmitted, the restart stops again although two replicas are usable.", "readmitted replicas are resynced at the end of the restart's rollback (LR-4, LS-3)", ``test_ls_review.test_ls_lr4_restart_brings_back_three``
 
 Sizes and runs
 ==============
