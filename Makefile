@@ -21,7 +21,7 @@ RTL_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/uk_min.f)
 SVA_FILES := $(shell grep -v '^\s*\(#\|$$\)' dv/sva/sva.f)
 LOCKSTEP_FILES := $(shell grep -v '^\s*\(#\|$$\)' rtl/lockstep/uk_lockstep.f)
 
-.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units coverage formal formal-deep model mutants mutants-draw synth pnr clean
+.PHONY: all setup lint lint-verilator lint-slang elab test test-top test-units test-lockstep coverage formal formal-deep model mutants mutants-draw synth pnr clean
 
 all: lint elab test
 
@@ -81,6 +81,10 @@ test:
 
 test-units:
 	$(PYTHON) dv/unit/run_units.py
+
+# The lockstep controller alone: its model checks and top-level tests
+test-lockstep:
+	$(PYTHON) dv/lockstep/run_tests.py
 
 # COVERAGE
 # Runs the suite with coverage, then merges and checks the data. COVERAGE_REUSE=1 takes
