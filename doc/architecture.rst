@@ -98,11 +98,17 @@ counted, none of them has more than nine loads.
      - One OR gate in ``uk_min`` joins the two registered reports of each end of a port's
        link, which count as one link.
 
-Two flip-flops drive more than 64 loads in other units:
+Three flip-flop groups drive more than 64 loads in other units:
 
 * ``fault_all_labels`` in ``uk_fault_mgr`` drives the 64 label copies and up to two
   loads in ``uk_csr``, 66 in all. A second copy would have to be made inside the fault
   manager, which was not changed for this.
+* The configuration register of ``uk_csr`` (``csr_all_cfg``) reaches the fault manager
+  directly, where the threshold bits feed the compare of every link counter, several
+  hundred loads a bit (not counted on a netlist). The stitched timing of ``make synth``
+  has 4.29 ns of setup slack at the slow corner on this path before buffering. A copy per
+  group of counters would be made inside the fault manager, which was not changed for
+  this.
 * The synchronized reset reaches every flip-flop of the block. The layout flow buffers
   the reset tree to a fanout of 8.
 

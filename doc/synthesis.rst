@@ -65,53 +65,48 @@ pins only. The layout runs check recovery and removal on the buffered reset tree
 Results by unit
 ===============
 
-``make synth`` ran on revision ``9c83b37`` with two threads per run on a shared machine
-(73 minutes for the unit runs). Slacks are in ns and are the worst over all data paths
-of the unit, with ideal clocks and no wire load. Cell counts include the macros, and
-area is the sum of cell and macro areas.
+``make synth`` ran on the RTL of revision ``85b46af`` with three threads per run on a
+shared machine (the unit runs and the stitched step took 2 h 17 min in all). Slacks are
+in ns and are the worst over all data paths of the unit, with ideal clocks and no wire
+load. Cell counts include the macros, and area is the sum of cell and macro areas.
 
 =========================== ========= ========= ========== ====== ====== ====== ====== ====== ===== =====
 unit                        instances cells     area (um2) macros setup  hold   setup  hold   run   peak
                                                                   slow   slow   fast   fast   (min) (GB)
 =========================== ========= ========= ========== ====== ====== ====== ====== ====== ===== =====
-``uk_box``, stage 0         32        4,227     76,785     0      6.11   0.07   7.14   -0.09  0.6   0.17
-``uk_box``, stage 1         32        4,154     76,827     0      6.36   0.07   7.15   -0.09  0.6   0.17
-``uk_box``, stage 2         32        4,361     77,997     0      6.23   0.07   7.11   -0.09  0.6   0.17
-``uk_box``, stage 3         32        4,360     78,743     0      6.24   0.07   7.15   -0.09  0.6   0.17
-``uk_box``, stage 4         32        4,374     78,264     0      5.82   0.07   7.15   -0.09  0.7   0.17
-``uk_box``, stage 5         32        4,286     78,261     0      6.35   0.07   7.20   -0.09  0.6   0.17
-``uk_box``, stage 6 (m)     32        4,290     78,444     0      6.29   0.07   7.18   -0.09  0.6   0.17
-``uk_fabric``, boxes filled 1         1,068,639 18,723,917 0      4.55   0.07   6.85   -0.09  30.8  5.54
-``uk_ni_tx``                64        23,430    462,503    2      2.36   -0.66  6.80   -0.24  3.2   0.22
-``uk_ni_rx``                64        4,599     112,418    0      6.17   0.07   7.17   -0.09  0.7   0.17
-``uk_fault_mgr``            1         176,781   2,354,440  0      1.93   0.07   6.60   -0.09  22.3  1.15
-``uk_part_ctl``             1         13,050    185,718    0      7.19   0.07   8.83   -0.09  1.7   0.17
-``uk_csr``                  1         34,292    486,426    0      5.32   0.07   6.80   -0.09  5.4   0.27
+``uk_box``, stage 0         32        4,227     76,785     0      6.11   0.07   7.14   -0.09  0.7   0.17
+``uk_box``, stage 1         32        4,154     76,827     0      6.36   0.07   7.15   -0.09  0.8   0.17
+``uk_box``, stage 2         32        4,361     77,997     0      6.23   0.07   7.11   -0.09  0.9   0.17
+``uk_box``, stage 3         32        4,360     78,743     0      6.24   0.07   7.15   -0.09  0.9   0.17
+``uk_box``, stage 4         32        4,374     78,264     0      5.82   0.07   7.15   -0.09  0.8   0.17
+``uk_box``, stage 5         32        4,286     78,261     0      6.35   0.07   7.20   -0.09  0.7   0.17
+``uk_box``, stage 6 (m)     32        4,290     78,444     0      6.29   0.07   7.18   -0.09  0.9   0.17
+``uk_fabric``, boxes filled 1         1,026,855 18,325,406 0      5.61   0.07   6.94   -0.09  35.4  5.45
+``uk_ni_tx``                64        23,638    463,383    2      2.57   -0.66  6.89   -0.24  3.9   0.22
+``uk_ni_rx``                64        4,599     112,418    0      6.17   0.07   7.17   -0.09  1.1   0.17
+``uk_fault_mgr``            1         174,675   2,313,964  0      2.20   0.07   6.72   -0.09  30.8  1.13
+``uk_part_ctl``             1         12,940    182,443    0      7.19   0.07   8.83   -0.09  2.8   0.17
+``uk_csr``                  1         34,197    477,566    0      5.23   0.07   8.01   -0.09  6.0   0.27
 =========================== ========= ========= ========== ====== ====== ====== ====== ====== ===== =====
 
-Two runs stop at the Yosys netlist, because OpenROAD cannot load a black box. The fabric
-without its boxes (``UNIT=uk_fabric BLACKBOXES=uk_box``) maps to 107,199 cells and
-1,273,593 um2, and its row above is timed with the seven stage netlists filled in. The
-glue of ``uk_min`` with every unit as a black box maps to 6,828 cells and 304,044 um2,
-almost all of it the 6,099 flip-flops of the reset synchronizer and the fault state
-registers.
+Two runs stop at the Yosys netlist, because OpenROAD cannot load a black box: the fabric
+without its boxes (``UNIT=uk_fabric BLACKBOXES=uk_box``), whose row above is timed with
+the seven stage netlists filled in, and the glue of ``uk_min`` with every unit as a
+black box, which is almost all flip-flops of the reset synchronizer and the fault state
+copies.
 
 * ``uk_fault_mgr``: the worst path runs from the fault threshold in ``csr_fault_cfg_i``
   through the threshold compare of the 448 fabric link counters to their flags
   (``u_link_count/over_o``).
-* ``uk_ni_tx``: the worst path runs from ``fault_tx_gen_i`` through the send decision,
-  the link credit logic and the multicast logic to ``u_slots/dest_seq_o``.
-* ``uk_fabric`` with its boxes: the worst path runs from ``csr_fabric_watchdog_limit_i``,
-  whose net reaches all 224 boxes, through one output VC's watchdog compare to its credit
-  counter. The worst box stage alone keeps 5.82 ns.
+* ``uk_ni_tx``: the worst path runs from the published fault state through the send
+  decision, the link credit logic and the multicast logic to ``u_slots/dest_seq_o``.
 * Hold misses in two places, both left to the hold buffers that the layout flow
   inserts after clock tree synthesis (``HOLD_SLACK_MARGIN`` is 0.2 ns). Outputs driven
   straight from a flip-flop miss the 0.2 ns hold time at the receiver by 0.09 ns at the
   fast corner. The data and address pins of the SRAM macros miss their hold time by
   0.24 ns (fast) and 0.66 ns (slow), behind flip-flops with no logic in between.
-* Nets that fan out to hundreds of pins (reset, configuration, the fabric's status
-  outputs) break the slew, capacitance and fanout limits before buffering. Placement
-  buffers them.
+* Nets that fan out to hundreds of pins (reset, configuration) break the slew,
+  capacitance and fanout limits before buffering. Placement buffers them.
 
 Whole block
 ===========
@@ -124,61 +119,43 @@ constraint file applies, with ``rst_ni`` as a false path because the design is
 must have a Liberty cell, and no module name may repeat across the netlists, or the step
 fails.
 
-The figures below come from ``syn/synth_units.sh block`` on the unit netlists of the
-``make synth`` run above, because the stitching step was added while that run was going.
-The stitched netlist has 3,093,314 cells, 128 macros and 58.85 mm2 before placement.
-The cell count equals the unit runs times their instance counts. It was timed in 13
-minutes at 12.2 GB peak on two threads.
+The stitched netlist of this run has 3,072,861 cells, 128 macros and 58.95 mm2 before
+placement. It was timed in 36 minutes at 12.2 GB peak on three threads.
 
 ============ ======== ========
 check        slow     fast
 ============ ======== ========
-setup (ns)   -10.65   2.50
+setup (ns)   3.01     8.32
 hold (ns)    -0.66    -0.24
 ============ ======== ========
 
-Hold misses only at the SRAM pins, as in the unit runs. Setup at the slow corner misses
-on paths between units. A pin inside a unit that loads a top-level net driven from
-another unit lies only on paths between units, so the script takes the worst slack of
-such pins for each receiving unit and reports the path through the worst one.
+Setup is met at both corners on every path, inside units and between them. Hold misses
+only at the SRAM pins, as in the unit runs. A pin inside a unit that loads a top-level
+net driven from another unit lies only on paths between units, so the script takes the
+worst slack of such pins for each receiving unit and reports the path through the worst
+one.
 
 ============================ ========== =========== ========= =============================================
 into                         entry pins setup, slow hold      worst setup path starts at
 ============================ ========== =========== ========= =============================================
-``uk_ni_tx`` (64)            361,792    -10.65      0.18      a stage-m switch state in the fabric
-``uk_csr``                   7,643      -6.82       0.04      a stage-m switch state in the fabric
-``uk_fabric``                81,729     -0.91       0.13      the fabric's fault state register
-``uk_fault_mgr``             13,824     4.08        0.19      the configuration register in ``uk_csr``
-``uk_ni_rx`` (64)            78,400     7.50        0.36      a stage-0 switch in the fabric
-``uk_part_ctl``              2,271      7.77        0.14      a multicast register in ``uk_ni_tx``
-``uk_fault_pipe`` (9)        12,192     11.64       0.13      the configuration register in ``uk_csr``
-glue cells of ``uk_min``     1,025      10.62       0.24      a watchdog event in ``uk_ni_tx``
+``uk_fault_mgr``             14,512     4.29        0.19      the configuration register in ``uk_csr``
+``uk_ni_tx`` (64)            361,856    4.61        0.14      a group copy of the published fault state
+``uk_csr``                   7,664      6.50        0.18      the port-opening register of ``uk_min``
+``uk_fabric``                82,211     7.33        0.13      a half-stage copy of the watchdog limit
+``uk_part_ctl``              2,269      7.84        0.14      a multicast register in ``uk_ni_tx``
+``uk_ni_rx`` (64)            78,400     8.06        0.32      a stage-0 switch register in the fabric
+glue cells of ``uk_min``     1,025      10.26       0.24      a watchdog event in ``uk_ni_tx``
+``uk_fault_pipe`` copies     32,640     11.12       0.13      the configuration register in ``uk_csr``
 ============================ ========== =========== ========= =============================================
 
-Hold is the worst over both corners. The three misses are all on nets that one cell
-drives to many loads across units, with no buffer before placement.
+Hold is the worst over both corners. Before CR-17 to CR-19 (design review) the same step
+missed setup at the slow corner by 10.65 ns into ``uk_ni_tx``, 6.82 ns into ``uk_csr``
+and 0.91 ns into ``uk_fabric``, on the stage-m activity flags (577 pins from one gate),
+the combinational read path to ``apb_prdata_o`` and a watchdog-limit bit with 512 loads.
 
-* ``uk_ni_tx``: the stage-m activity flags (``fabric_all_stagem_active_o``, one per
-  stage-m box) leave the fabric through logic on the switch state, with no register,
-  and each reaches all 64 transmitters and ``uk_csr`` (577 pins). One
-  ``sg13g2_nor2b_1`` drives that net in 13.5 ns, and the slow edge adds 1.8 ns to the
-  next gate. The logic behind it in the transmitter is 6.9 ns deep. Taking those two
-  stages at 0.2 ns each, the path would need about 7.9 ns of the 12.3 ns available,
-  before wires. This is an estimate, not a measurement.
-* ``uk_csr``: the same flags go through the read multiplexer to ``apb_prdata_o`` without
-  a register, so this path ends at the output with its 2.5 ns budget.
-* ``uk_fabric``: one bit of the fabric's fault state register drives 512 pins in all
-  224 boxes from one ``sg13g2_dfrbpq_1`` (9.2 ns) and ends in an output VC's credit
-  counter. In the fabric run with its boxes the same kind of net starts at an input port
-  with a ``sg13g2_buf_4`` driver, and that run keeps 4.55 ns.
-
-These figures are before placement. The block is not laid out, so whether the buffered
-nets close across the die is not measured. At the 40% utilization of the unit runs, the
-block would need a die of about 12 mm on a side.
-
-The figures of this section come from the RTL before the stage-m flags and the watchdog
-limit were launched from registers copied per group of users (Architecture, Signals
-between units). The stitched step has not been run on the RTL since.
+These figures are before placement, with no wire load. The block is not laid out, so
+whether the nets between units close across the die is not measured. At the 40%
+utilization of the unit runs, the block would need a die of about 12 mm on a side.
 
 Layout
 ======
@@ -385,9 +362,9 @@ checked in this run.
 Not done
 ========
 
-* The block is not laid out. The stitched timing is before placement and misses setup
-  between units by up to 10.65 ns on unbuffered nets (whole block, above). Whether
-  those paths close once buffered and routed across the die is not measured.
+* The block is not laid out. The stitched timing is before placement with no wire load
+  (whole block, above). Whether the paths between units close once buffered and routed
+  across the die is not measured.
 * Layout on this revision: only the box block of the fabric run signed off.
   ``uk_ni_tx``, ``uk_part_ctl`` and the fabric did not finish, and ``uk_csr``,
   ``uk_fault_mgr`` at 16 ports, ``uk_box`` at 64 ports and ``uk_ni_rx`` were not

@@ -267,13 +267,16 @@ Restart
 -------
 
 A restart is a ``COMMAND`` write with bit 8 set, taken only in the stopped state. It clears
-the rollback count, rolls every live replica back to the last committed checkpoint and, at
-the same time, resynchronizes every pending replica from that checkpoint with the
-lowest-numbered live replica as its source (the retry uses another live replica). The
+the rollback count, rolls every live replica back to the last committed checkpoint and, once
+that rollback has completed, resynchronizes every pending replica from that checkpoint
+with a restored live replica as its source (the retry uses another live replica). A
+source that is still being rolled back could not yet give the checkpoint's state
+(lockstep protocol note, LS-3). The
 buffer is rolled back as for a split, with the release count kept, and a halt after a
 mismatch is cleared. When every handshake has ended, voting resumes, or the controller
 stops again if fewer than two replicas are live and single-replica operation is not
-allowed. A restart before the first commit, or with no live replica, aligns again instead
+allowed. The number of live replicas is checked only then and at a retire, never between
+the rollback and the resync of a restart (LS-4). A restart before the first commit, or with no live replica, aligns again instead
 (Alignment) with every live and pending replica live. Without a live replica the released
 part of the interrupted epoch has no reference left, so its release count is cleared and
 the egress stream goes on from the first commit of the new alignment.
@@ -296,8 +299,10 @@ Stop
 
 The controller stops on a replay mismatch, on a split at the rollback limit, and when
 fewer than two replicas are live and single-replica operation is not allowed, and it
-records the reason in ``STATUS``. A stop that arises while handshakes are under way is
-entered when they have ended. In the stopped state every ingress holds ``tready`` low
+records the reason in ``STATUS``. A stop that arises while handshakes are under way drops
+their requests at once. A replica whose request was dropped may still raise a late
+acknowledge, which is accepted, and its handshake ends only when the replica has seen
+the request low and its acknowledge has been low for two cycles (LS-1). In the stopped state every ingress holds ``tready`` low
 and keeps its FIFO, no request is raised, beats already released still drain to the
 egress, and the stop interrupt is raised (enabled after reset). Software leaves the
 stopped state with a restart, or with a reset.
@@ -309,8 +314,11 @@ After reset no replica is in sync with the buffer. Each ingress drops beats up t
 first marker, with ``tready`` high, and keeps that marker as its first head. The
 controller votes the first markers of the live replicas as above. An agreement is the
 first commit, and from it voting and release start. A replica whose marker dissented, or
-which timed out, is resynchronized from that commit. A split aligns again. Every live
-replica's FIFO is emptied and each ingress drops beats up to its next marker. Alignments
+which timed out, is resynchronized from that commit. Where two first markers carry different checkpoint numbers, the heads of the older
+epoch are dropped and those ingresses seek their next marker, with no split, so that two
+replicas one epoch apart meet at the same checkpoint (LS-2). A split of markers of one
+checkpoint aligns again. Every live replica's FIFO is emptied and each ingress drops
+beats up to its next marker. Alignments
 after a split count as rollbacks against ``ROLLBACK_LIMIT``. Nothing is released before
 the first commit, so a reset of the block alone never joins part of a packet to the
 egress stream, and the first beat sent after the reset is the first beat of a packet.

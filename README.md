@@ -45,8 +45,9 @@ it is not yet signed off for tape-out.
   multicast token, and partition commands under traffic (hold, drain, switch, hold until
   the fault manager has published the new partitions, release), with a timeout, an abort
   by a label in the region and an abort by software.
-- APB4 registers with shadowed configuration, a version register and an interrupt. The C header is
-  `sw/uk_min_regs.h`.
+- APB4 registers with shadowed configuration, a version register and an interrupt. Every
+  transfer has one wait state, and the read data, `PSLVERR`, `PREADY` and `irq_o` leave
+  from flops. The C header is `sw/uk_min_regs.h`.
 
 ## Layout
 
@@ -63,25 +64,30 @@ it is not yet signed off for tape-out.
 | `dv/coverage/` | the coverage exclusions and the report script of `make coverage` |
 | `doc/` | specification (`interface.rst`, `registers.rst`), architecture, unit notes, protocol, verification, synthesis and design review |
 | `syn/` | OpenROAD flow configuration, SDC and scripts for `make synth` |
-| `sw/` | the C register header |
+| `sw/` | the C register headers |
+| `rtl/lockstep/`, `dv/lockstep/`, `doc/lockstep/`, `syn/lockstep/` | the lockstep controller (below) |
 
 ## Use
 
 The test command is `make test`. CI runs `.ci/run`, which installs the Python packages,
-starts `make lint`, `make elab` and `make formal` beside the test build, then runs
-`make test`, `make coverage` and `make mutants`, and closes with `N passed, N failed`.
+starts `make lint`, `make elab`, `make formal` and `make mutants` at a lower priority
+beside `make test`, then runs `make coverage` on the test run's data, and closes with
+`N passed, N failed`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` on `uk_min` at 8 ports and on each unit alone at 64, slang on `uk_min` at 64 and 8 ports |
-| `make elab` | Yosys through `read_slang`, flattened, checks for latches, loops, undriven and multiply driven nets (8 ports in CI; `ELAB_PORTS=64` for the full size) |
-| `make test` | the top-level tests at 64 ports, every unit testbench and the reference model's own tests (among them the C header and the register note against the model's map), on one coverage-instrumented build |
+| `make lint` | Verilator `-Wall` on `uk_min` at 8 ports and on each unit alone at 64, slang on `uk_min` at 64 and 8 ports, both on `uk_lockstep` |
+| `make elab` | Yosys through `read_slang`, flattened, checks for latches, loops, undriven and multiply driven nets (8 ports in CI; `ELAB_PORTS=64` for the full size), and the same checks on `uk_lockstep` |
+| `make test` | the top-level tests at 64 ports, every unit testbench and the reference model's own tests (among them the C header and the register note against the model's map), on one coverage-instrumented build, and the lockstep controller's tests |
 | `make test-units` | the unit testbenches alone (`python dv/unit/run_units.py <bench>` for one) |
+| `make test-lockstep` | the lockstep controller's model checks and top-level tests alone |
 | `make coverage` | merges the line, branch and cover-point counts of the test run and checks them against 90% and every cover point (`COVERAGE_REUSE=1` takes the data of the `make test` just run) |
 | `make formal` | SymbiYosys proofs on one `uk_box`, on its contract, and on the fabric at 8 ports with the boxes replaced by that contract or concrete (`dv/formal`) |
+| `make formal-deep` | the deeper bounded fabric tasks and the fabric proofs of the watched heads (outside CI, hours) |
 | `make mutants` | applies every mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | OpenROAD flow on IHP SG13G2 to timing after synthesis, unit by unit (outside CI, about 50 minutes) |
+| `make synth-lockstep` | OpenROAD flow on IHP SG13G2 to timing after synthesis of `uk_lockstep` (outside CI, about 2 minutes) |
 | `make pnr` | OpenROAD flow on IHP SG13G2 through routing, unit by unit, and the gate-level checks (outside CI, several hours) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices
@@ -126,22 +132,23 @@ Coverage and proofs (`doc/verification.rst`):
 | credit conservation, one `uk_box` at 8 ports, every stage (`make formal`) | proved | proved, unbounded (abc pdr) |
 | exactly-once and in-order delivery and the firewall, one `uk_box` (`make formal`) | proved | proved, unbounded (k-induction, k = 5, with helper invariants) |
 | credit conservation and the partition boundary on the fabric at 8 ports (`make formal`) | proved | proved, unbounded (k-induction, k = 4, each box replaced by its proved contract, with switch enables, faults, bypasses and dead marks free) |
-| exactly-once, in-order delivery of a watched pair across the fabric at 8 ports (`make formal`) | proved | bounded: 7 cycles with free dead marks, 8 cycles for order with dead marks low, through bypassed stage-m and stage-0 boxes only |
-| a two-flit worm through all four stages of the fabric at 8 ports, stage m and stage 0 in the path (`make formal`) | crosses with its credits returned | one source, fixed enables, no fault: credits, delivery and order checked for 13 cycles, the tail's crossing with every credit home covered at cycle 14 |
+| the box contract's watched-head rule: a watched head leaves only as an entry popped from a live input with that header, on its route, once and in order (`make formal`, task `watch`) | proved | proved on the real `uk_box`, unbounded (k-induction, k = 5) |
+| exactly-once, in-order delivery of a watched pair across the fabric at 8 ports (`make formal`) | proved | bounded: 7 cycles with free dead marks, 8 cycles for order with dead marks low, through bypassed stage-m and stage-0 boxes only. The compositional tasks `heads` and `pairorder` (`make formal-deep`) did not close |
+| a two-flit worm through all four stages of the fabric at 8 ports, stage m and stage 0 in the path (`make formal`) | crosses with its credits returned | one source, fixed enables, no fault: credits, delivery and order checked for 13 cycles, the tail's crossing with every credit home covered at cycle 14. Outside CI (`make formal-deep`), 16 cycles found a counterexample at cycle 14 to the harness's order check across two stage-m paths, and the same-path task had no counterexample to cycle 12 when it was stopped |
 | mutants (`make mutants`, deliberate test bugs) | every one killed, at most two waived with a reason | 35 of 37 killed, M14 and M31 waived as equivalent (`doc/verification.rst`) |
 
-Synthesis figures are in `doc/synthesis.rst` (`make synth`, unit by unit before
-placement, then the unit netlists stitched into one netlist of the block at 64 ports and
-timed in OpenSTA):
+Synthesis figures are in `doc/synthesis.rst` (`make synth` on the RTL of 85b46af, unit
+by unit before placement, then the unit netlists stitched into one netlist of the block at
+64 ports and timed in OpenSTA):
 
 | figure | target | measured |
 |---|---|---|
-| worst setup slack of a unit run, slow corner (1.08 V, 125 C) (`make synth`) | at least 0 at 12.5 ns | 1.93 ns (`uk_fault_mgr`) |
-| worst setup slack of a unit run, fast corner (`make synth`) | at least 0 at 12.5 ns | 6.60 ns (`uk_fault_mgr`) |
+| worst setup slack of a unit run, slow corner (1.08 V, 125 C) (`make synth`) | at least 0 at 12.5 ns | 2.20 ns (`uk_fault_mgr`) |
+| worst setup slack of a unit run, fast corner (`make synth`) | at least 0 at 12.5 ns | 6.72 ns (`uk_fault_mgr`) |
 | worst hold slack of a unit run, slow / fast (`make synth`) | at least 0 | -0.66 / -0.24 ns at the transmitters' SRAM pins, -0.09 ns at outputs, left to hold buffering after clock-tree synthesis |
-| whole block stitched from the unit netlists at 64 ports, setup slow / fast (`make synth`, OpenSTA) | at least 0 at 12.5 ns | -10.65 / 2.50 ns before buffering: paths between units miss into `uk_ni_tx` (-10.65), `uk_csr` (-6.82) and `uk_fabric` (-0.91) on nets with hundreds of loads |
+| whole block stitched from the unit netlists at 64 ports, setup slow / fast (`make synth`, OpenSTA) | at least 0 at 12.5 ns | 3.01 / 8.32 ns before placement; the worst path between units has 4.29 ns (into `uk_fault_mgr`) |
 | whole block, hold slow / fast (`make synth`) | at least 0 | -0.66 / -0.24 ns, at the SRAM pins only |
-| cells, area, macros of the stitched block (`make synth`) | | 3,093,314 cells, 58.85 mm², 128 SRAM macros (timed in 13 min at 12.2 GB) |
+| cells, area, macros of the stitched block (`make synth`) | | 3,072,861 cells, 58.95 mm², 128 SRAM macros (timed in 36 min at 12.2 GB on a loaded machine) |
 
 Layout (`make pnr`, `doc/synthesis.rst`, Layout). A met row has every net routed with no
 router DRC violation, and setup, hold, recovery and removal met at both corners with the
@@ -191,14 +198,20 @@ Failing tests (`dv/known_issues.txt`): none at this landing.
 
 Not built yet:
 - The watched pair's exactly-once, in-order delivery across the fabric is proved only to
-  7 cycles (8 for order with every dead mark low), so it reaches an egress port only
-  through bypassed stage-m and stage-0 boxes. A second task that crosses stage m and
-  stage 0 holds one source, fixed enables and no fault, and its assertions reach 13
-  cycles, one short of its cover of the worm's credits coming home. The box contract that carries credit
-  conservation and the partition boundary to the fabric has no rule about flit data, so
-  the abstract fabric cannot carry the pair. Delivery and order across the fabric rest on
-  the unbounded box proofs, the box checker on all 224 boxes in simulation and the tests
-  (`doc/verification.rst`, Formal proofs).
+  7 cycles in CI (8 for order with every dead mark low), so it reaches an egress port only
+  through bypassed stage-m and stage-0 boxes, and task `path` (one source, fixed enables)
+  reaches 13 cycles, one short of its cover of the worm's credits coming home. The box
+  contract now has a watched-head rule, proved unbounded on the real box (task `watch`),
+  but the abstract fabric that uses it did not close in two attempts: `heads` did not
+  finish its base case in 75 minutes, and `pairorder` fails its induction step from
+  states that we believe no reset reaches (reasoned, not proved). The deeper bounded
+  tasks of `make formal-deep` did not reach their depths: `pathdeep` (16 cycles) found a
+  counterexample at cycle 14 to the harness's order check for two packets on different
+  stage-m paths, which the fabric does not order (the ports' order check and
+  retransmission do), `pathsame` (same path only) and `bmcdeep` were stopped with no
+  counterexample to cycles 12 and 6, and `orderdeep` was not run. Delivery and order
+  across the fabric rest on the unbounded box proofs, the box checkers on all 224 boxes
+  in simulation and the tests (`doc/verification.rst`, Formal proofs).
 - `make pnr` signed off `uk_box` (as the fabric's block and at 64 ports) and `uk_ni_rx`.
   The second attempts at `uk_part_ctl` and `uk_ni_tx` at 64 ports, `uk_fault_mgr` and
   the fabric at 16 ports did not finish (`doc/synthesis.rst`, Layout). Detailed routing
@@ -217,13 +230,8 @@ Missed targets:
   step was cut to meet the target.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
-- `make synth` times the block stitched from the unit netlists at 64 ports, so paths
-  between units are measured (on an earlier revision's RTL). Before buffering, setup
-  missed at the slow corner by 10.65 ns into the transmitters, 6.82 ns into `uk_csr` (to
-  `apb_prdata_o`) and 0.91 ns into the fabric. The two fabric paths (the stage-m activity
-  flags, 577 pins from one gate, and a watchdog-limit register bit with 512 loads) are now
-  launched from registers copied per group of users, and the stitched timing has not
-  been run again since.
+- Hold misses before placement at the SRAM pins of the transmitters (-0.66 ns slow,
+  -0.24 ns fast, `make synth`), left to the layout flow's hold repair as before.
 
 Weaknesses found by the designers, the verifiers and review:
 - The simulation build sees each hierarchical block as one function of all its inputs,
@@ -312,3 +320,98 @@ Weaknesses found by the designers, the verifiers and review:
   label published exactly on the edge the hold begins, abort or switch is left open.
 - The protocol models are bounded (at most five packets per pair, one loss, two faults,
   two members with three multicast values).
+
+## Lockstep controller (`uk_lockstep`)
+
+`uk_lockstep` is the first companion block. It sits behind the three replicas of a
+triplicated command partition, votes on their AXI4-Stream output beat by beat, forwards
+each beat that two in-sync replicas agree on, and restores a replica that diverged. When
+no two agree it rolls every live replica back to the last checkpoint and drops the beats
+that the re-execution sends again. It is usable alone: its own top, package
+(`uk_ls_pkg`), file list `rtl/lockstep/uk_lockstep.f`, checkers, model, tests,
+specification (`doc/lockstep/`) and C header `sw/uk_lockstep_regs.h`. Of the interconnect
+it uses only the generic reset synchronizer.
+
+```
+ replica 0 ── uk_ls_ingress ──┐                                    
+ replica 1 ── uk_ls_ingress ──┼── uk_ls_vote ── uk_ls_epoch ── uk_ls_egress ── sink
+ replica 2 ── uk_ls_ingress ──┘        │        (3 SRAM macros,        
+   ▲ request, command, epoch,          │         SECDED)               
+   │ source / acknowledge         uk_ls_recovery ─────── uk_ls_csr ── APB4, irq_o
+```
+
+Features, all in RTL and exercised by the block's top-level tests:
+- Three AXI4-Stream ingresses with the framing rules (marker only between packets, last
+  on a marker, 256-beat packets), 32-beat skew FIFOs, and run, align, discard and hold
+  modes.
+- The voting table of the plan, including the lone head outvoted by two timed-out peers,
+  a skew timer that never counts under egress back-pressure, and a restart timeout for a
+  restored replica.
+- An epoch buffer of 1,024 beats behind a RAM wrapper of one 1024x32 and two 1024x16
+  two-port macros with SECDED, release on agreement, commit at an agreed marker, replay
+  compare after a rollback, the epoch limit, and the error flag on the last beat of a
+  packet with a double error.
+- Rollback, resync (retried once from the other source), retire by timeout and by dissent
+  score, readmit, restart with readmitted replicas resynced, single-replica operation and
+  the stop, through a four-phase handshake per replica.
+- APB4 registers with shadowed configuration, commands, status, event records, counters
+  and an interrupt.
+
+Build and test it alone: `make lint` and `make elab` check it beside the interconnect,
+`python dv/lockstep/run_tests.py` (or `make test-lockstep`) builds it in Verilator and
+runs its model's pytest checks and its top-level cocotb tests (`--only <test>` for one),
+and `MODEL_ONLY=ls_ make model` runs its Murphi protocol models. `make test` runs its
+tests too.
+
+Measured results of the lockstep controller, against the targets of its plan:
+
+| figure | target | measured |
+|---|---|---|
+| beats through the block, three in-step replicas, ready sink (`test_ls_perf.test_ls_perf_throughput`, `make test`) | one beat per cycle, a marker costs at most one cycle | 1,087 beats in 1,103 cycles over 17 markers, no ingress stall |
+| last replica's beat valid to that beat's egress valid (`test_ls_perf.test_ls_perf_latency`) | at most 8 cycles | 5 cycles, worst over 25 beats |
+| one faulty replica in three (corrupted beat or marker, missing beat, stall past the skew limit, no acknowledge) (`test_ls_faults`) | egress identical to the fault-free run, replica resynced at the next commit | identical, checked beat by beat against the model in each test |
+| two replicas that disagree, or a split of three (`test_ls_voting`, `test_ls_random`) | rollback, egress still the fault-free stream once and in order | as the target, on the fixed seeds of the tests |
+| the block's top-level tests and model checks (`make test-lockstep`) | all pass | 214 passed, one listed known issue |
+| Murphi protocol models (`MODEL_ONLY=ls_ make model`, `doc/lockstep/protocol.rst`) | every check holds, each run under 5 minutes | 7 runs pass (708 to 419,604 states, at most 30 s each on 2 threads of a loaded machine), and each of the 9 variant runs that leave out one rule fails with its named error |
+| setup slack at 12.5 ns, slow / fast corner, before placement (`make synth-lockstep`) | at least 0 | 1.83 / 8.38 ns (28,669 cells, 1.16 mm², three SRAM macros) |
+| hold slack before placement, slow / fast (`make synth-lockstep`) | at least 0 | -0.57 / -0.20 ns at the macros' data and address pins, left to the layout flow's hold repair |
+
+The test figures are from the `make test` of the two-core CI measurement below (revision
+85b46af), and the block's tests passed again after the change to `uk_ls_epoch` that
+closed its timing. The
+replay compare of `uk_ls_epoch` was restructured to meet setup (`doc/lockstep/synthesis.rst`),
+with no cycle added.
+
+Known issues of the lockstep controller:
+- Its coverage is not measured yet: `make coverage` counts only `rtl/*.sv` of the
+  interconnect, and the lockstep tests run on a build without coverage and have no cover
+  points of their own.
+- The SymbiYosys proofs on `uk_ls_vote` (nothing released without agreement of two
+  in-sync replicas) and `uk_ls_epoch` (every released beat leaves once and in order, and
+  a replay never releases a beat again) are not in `make formal` yet. The properties are
+  written in proof form in the checkers (`dv/lockstep/sva`) and run as concurrent
+  assertions in every lockstep test, but they were only tried in bounded runs that are
+  not part of the repository.
+- The block has no rows in the mutant table yet.
+- `make pnr` does not lay it out yet, and its netlist has no gate-level check.
+- `test_ls_registers.test_ls_reg_readmit_is_pending_until_commit` fails and is listed in
+  `dv/lockstep/tests/known_issues.txt`: it reads `STATUS` in the cycle before the
+  register note has a command reach the controller.
+- LS-5, LS-10 and LS-11 of the protocol model have no directed test (lockstep design
+  review). A replay mismatch needs a replica whose re-execution differs, which the
+  testbench's replicas never do, and memory errors are not injected at the top level.
+- Not tested: a configuration commit while voting, a readmit within four cycles of a
+  marker, clearing `SINGLE_ENABLE` while one replica runs alone, and a restart with no
+  live replica.
+- A retired replica that holds acknowledge high blocks a restart, and if it is readmitted
+  it is never requested and never times out, so the block waits in the resync.
+- With three live replicas of which two go silent for good, the third's lone beats are
+  discarded and nothing is voted again, with no stop or interrupt.
+- Two replicas that lose the same beat, or corrupt it to the same value, outvote the
+  third, which no voter can detect.
+- The protocol models are bounded (epochs of two beats, FIFOs of two, one fault and one
+  second fault during a rollback or resync). They are untimed, so the restart timeout and
+  the progress bound in cycles are not checked by them, and they leave out the egress, the
+  epoch limit, framing and single-replica operation.
+- The progress bound of the interface note and the handshake limits come from reasoning,
+  not proof.
