@@ -66,6 +66,9 @@ export CORE_UTILIZATION = 40
 # the side pins on Metal3 touch the ring's via stacks. The margin is widened to keep
 # the pins clear of them.
 export CORE_MARGIN      = 25
+# The routing tracks come from syn/make_tracks.tcl: every vertical layer at the site
+# width, every horizontal layer at a ninth of the row height.
+export MAKE_TRACKS      = $(SYN_DIR)/make_tracks.tcl
 export PLACE_DENSITY    = 0.60
 export TNS_END_PERCENT  = 100
 
