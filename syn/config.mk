@@ -69,6 +69,7 @@ export CORE_MARGIN      = 25
 # The routing tracks come from syn/make_tracks.tcl: every vertical layer at the site
 # width, every horizontal layer at a ninth of the row height.
 export MAKE_TRACKS      = $(SYN_DIR)/make_tracks.tcl
+export FASTROUTE_TCL    = $(SYN_DIR)/fastroute.tcl
 export PLACE_DENSITY    = 0.60
 export TNS_END_PERCENT  = 100
 
