@@ -71,10 +71,6 @@ export CORE_MARGIN      = 25
 export MAKE_TRACKS      = $(SYN_DIR)/make_tracks.tcl
 export FASTROUTE_TCL    = $(SYN_DIR)/fastroute.tcl
 export PLACE_DENSITY    = 0.60
-# One free site on each side of every cell keeps the Metal1 pins of neighbouring cells
-# apart, so that their vias up to Metal2 do not crowd each other.
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export TNS_END_PERCENT  = 100
 
 # LAYOUT
