@@ -192,6 +192,12 @@ constraints as ``make synth``. ``syn/synth.sh LAYOUT=1 UNIT=<unit>`` runs one un
   supply ring.
 * ``syn/pdn.tcl`` adds Metal5 stripes over each SRAM macro, which join its Metal4 straps
   (``VDD!``, ``VDDARRAY!``, ``VSS!``) and reach up to the TopMetal1 stripes.
+* ``syn/make_tracks.tcl`` lays the routing tracks of Metal1 to Metal5 on one grid, with
+  vertical tracks at the Metal2 pitch (0.48 um, the site width) and horizontal tracks at
+  the Metal1 pitch (0.42 um, nine to a row). The platform's tracks put Metal2 and Metal4
+  at 0.42 um.
+* ``syn/fastroute.tcl`` has global routing keep half of the tracks of every layer for
+  the detailed router, the flow's default, where the platform keeps 5%.
 * Hold is repaired with a 0.2 ns margin (``HOLD_SLACK_MARGIN``).
 
 A unit over 40,000 cells at 64 ports runs at 16 ports (``NUM_PORTS=16``), which is only
@@ -205,6 +211,65 @@ first synthesized with the box as a black box, where ``syn/blackboxes.tcl`` drop
 box parameters that the block's Liberty view does not have, and that netlist is passed
 to the layout run (``NETLISTS``). The box run drops ``NETLISTS`` and synthesizes the box
 from the RTL.
+
+Routing
+-------
+
+The earlier attempts stalled in detailed routing because Metal2 was overfilled. Global
+routing left Metal2 and Metal3 at about 40% of their tracks and Metal4 and Metal5 at
+about 5%, and the platform's Metal2 tracks were 0.42 um apart against the layer's
+0.48 um pitch, so a via pad on Metal2 came within 0.175 um of the wire on the next
+track (the rule is 0.21 um). Both were settings of the flow, not of the design.
+
+We took ``uk_part_ctl`` at 64 ports (13,050 cells in synthesis) through global routing
+and the first two iterations of the detailed router on revision ``268915c``, with 8
+threads (``SYNTH_THREADS=8``) and the iterations capped. The machine was shared with
+other builds at a load average of 25 to 46.
+
+* Global routing had no overflow on any layer. Metal2 held 40.6% of its tracks, Metal3
+  39.1%, Metal4 5.3% and Metal5 4.1%, and the detailed router put 441 mm of wire on
+  Metal2 and 393 mm on Metal3 against 86 mm and 45 mm on Metal4 and Metal5.
+* The first iteration ended with 27,921 violations in 22 minutes, 90% of them on Metal2
+  (13,934 shorts and 9,727 spacing violations). The second left 18,367, 94% on Metal2.
+* 97% of the violations lay more than 30 um inside the core edge and 1.5% touched
+  ``VDD`` or ``VSS``, so the pins, the supply ring and the core margin were not the
+  cause. The densest 50 um squares held up to 486 violations each, at 15 to 21 signal
+  pins per 100 um2 and a local utilization of 44% to 54%. The cell mix was ordinary
+  (1,350 flip-flops, 2,145 ``sg13g2_buf_1``, 1,116 hold buffers, 502 ``sg13g2_mux2_1``).
+* The 1,559 ports took 1,559 of 3,220 pin slots, up to 52 in 50 um of an edge.
+* With the platform's tracks, pin access saw 1,518 distinct cell and track offsets
+  (290 s) against 81 on the site grid (65 s).
+
+The runs below isolate the two settings on the same unit.
+
+.. list-table:: ``uk_part_ctl`` at 64 ports, violations after each iteration of detailed routing
+   :header-rows: 1
+
+   * - revision
+     - settings
+     - Metal2 / Metal3 / Metal4 / Metal5 in global routing
+     - violations by iteration
+     - result
+   * - ``268915c``
+     - platform tracks, 5% kept
+     - 40.6% / 39.1% / 5.3% / 4.1%
+     - 27,921, 18,367
+     - stopped after two iterations
+   * - ``6e89e49``
+     - tracks on the site grid, 5% kept
+     - 41.3% / 38.2% / 7.0% / 2.2%
+     - 18,198 (Metal2 spacing 3,245, Metal2 shorts 10,479)
+     - stopped in the second iteration
+   * - ``18dca37``
+     - tracks on the site grid, half kept
+     - 64.3% / 63.6% / 45.6% / 26.4% of the kept half
+     - 4,989, 1,431, 1,156, 12, 2, 2, 0
+     - met, 13 minutes of detailed routing
+
+With half of each layer kept, the detailed router moved wire up to Metal4 (214 mm) and
+Metal5 (151 mm) and left 320 mm on Metal2. One site of padding on each side of every
+cell gave 4,845, 1,292 and 883 violations in the first three iterations and was not
+kept, because the unit closed without it.
 
 Sign-off
 --------
