@@ -417,9 +417,9 @@ form takes its inputs through the specify block. The fabric's link taps keep the
 names through synthesis (``syn/blackboxes.tcl``), so the test forces a link where the
 RTL tests do. The tests are in ``syn/test_gates.py``.
 
-On revision ``fc851bd`` the netlist has 209,615 cells and 4.29 mm2 and took 76 minutes
-at 1.0 GB, beside four layout runs. The simulation took 251 s. Both tests also passed on
-``9c83b37`` (207,806 cells).
+On revision ``18dca37`` the netlist has 209,615 cells and 4.29 mm2. Synthesis took 22
+minutes at 1.0 GB beside two layout runs, and the simulation 7 minutes. Both tests also
+passed on ``fc851bd`` (the same cell count) and on ``9c83b37`` (207,806 cells).
 
 .. list-table::
    :header-rows: 1
