@@ -38,7 +38,9 @@ if [[ ${1:-} == layout ]]; then
         continue
       fi
       value() { awk -v key="$1" '$1 == key { print $2 }' "$summary"; }
-      drc=$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' "$route_log")
+      # Antenna repair routes again, so the last count is the final one.
+      drc=$(sed -nE 's/.*"detailedroute__route__drc_errors": *([0-9]+).*/\1/p' "$route_log" |
+        tail -n 1)
       read -r minutes _ < <(run_time "$work_dir")
 
       result=met
