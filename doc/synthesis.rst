@@ -292,13 +292,12 @@ with a missing report counts as failed.
 Results by unit
 ---------------
 
-The rows come from ``syn/synth.sh LAYOUT=1`` on revision ``14b369e``, read from each
-run's ``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. The runs used two
-threads each (``uk_ni_tx`` four), with up to six runs side by side on the six cores that
-a two-core CI run left free. Slacks are in ns. Cells exclude filler and decap cells, and
-utilization is the cell and macro area over the core area. Run time is the sum of the
-flow's steps. The later change to the label abort (design review, RV-7) adds one input
-to ``uk_part_ctl`` and one output to ``uk_fault_mgr``. Neither was laid out again.
+The rows come from ``syn/synth.sh LAYOUT=1`` on revision ``18dca37``, read from each
+run's ``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. Up to three runs
+went side by side, with three to five threads each, on a machine shared with other
+builds (load average 25 to 46). Slacks are in ns. Cells exclude filler and decap cells,
+and utilization is the cell and macro area over the core area. Run time is the sum of
+the flow's steps.
 
 .. list-table:: Results of ``make pnr`` by unit
    :header-rows: 1
@@ -316,95 +315,80 @@ to ``uk_part_ctl`` and one output to ``uk_fault_mgr``. Neither was laid out agai
      - DRC
      - run (min)
      - result
-   * - ``uk_box``, block of the fabric run
-     - 16
-     - 5,220
-     - 89,377
-     - 44.6%
-     - 2.13 / 6.65
-     - 0.39 / 0.17
-     - 7.78 / 0.46
-     - 9.15 / 0.26
-     - 46 / 8
+   * - ``uk_part_ctl``
+     - 64
+     - 15,059
+     - 206,789
+     - 45.5%
+     - 1.78 / 6.74
+     - 0.46 / 0.19
+     - 6.11 / 0.94
+     - 8.51 / 0.43
+     - 223 / 8
      - 0
-     - 76
+     - 22
      - met
    * - ``uk_box``, ``stage_i`` live
      - 64
-     - 5,287
-     - 90,539
-     - 44.6%
-     - 2.53 / 6.60
-     - 0.44 / 0.19
-     - 6.61 / 0.73
-     - 8.68 / 0.40
+     - 5,278
+     - 90,201
+     - 44.4%
+     - 1.65 / 6.67
+     - 0.38 / 0.19
+     - 6.82 / 1.00
+     - 8.77 / 0.50
      - 48 / 8
      - 0
-     - 66
+     - 8
      - met
    * - ``uk_ni_rx``
      - 64
-     - 5,323
-     - 121,460
+     - 5,331
+     - 121,436
      - 43.7%
-     - 4.21 / 6.95
-     - 0.47 / 0.19
-     - 6.22 / 0.98
-     - 8.53 / 0.47
-     - 151 / 8
+     - 4.17 / 6.92
+     - 0.47 / 0.20
+     - 6.39 / 0.97
+     - 8.61 / 0.48
+     - 155 / 8
      - 0
-     - 58
+     - 8
      - met
-
-* The box block's worst setup path runs from ``in_dead_i[1]`` to an input FIFO's count,
-  and its typical corner, which the fabric reads in synthesis, keeps 5.18 ns of setup
-  and 0.30 ns of hold. The same three units gave the same figures on the earlier
-  revision ``c683124``.
-* Every reset tree is buffered to a fanout of 8, and recovery keeps at least 6.2 ns at
-  the slow corner with the 2.5 ns input budget on ``rst_ni``.
-
-The other units did not finish, on this revision or on ``9c83b37`` before it, and have
-no figure. Detailed routing is where they stall. The box needs four iterations of the
-detailed router, from 2,891 violations after the first, in 37 minutes. The larger units
-start from about one violation per cell, and each iteration takes one to two hours on
-two threads.
-
-.. list-table:: Runs that did not finish
-   :header-rows: 1
-
-   * - unit
-     - ports
-     - area (um2), utilization
-     - reached
-   * - ``uk_part_ctl``
-     - 64
-     - 182,552, 40%
-     - still in detailed routing when this note was written, after 3 h 14 min: 29,328
-       violations after the first iteration, 19,430 after the second, 18,796 at 70% of
-       the third
    * - ``uk_fault_mgr``
      - 16
-     - 360,126, 39%
-     - stopped after 2 h 22 min of detailed routing: 27,948 violations after the first
-       iteration, 25,160 at 40% of the second
-   * - ``uk_ni_tx`` with two SRAM macros
-     - 64
-     - 459,751, 40%
-     - stopped after 74 minutes of detailed routing, at 60% of the first iteration
-       with 12,748 violations, to free cores for the runs above
-   * - ``uk_fabric`` above the box block
-     - 16
-     - 10,346,750, 41%
-     - stopped in global routing, to free cores; its box block signed off (above)
-   * - ``uk_csr``
-     - 64
-     - (34,292 cells in synthesis)
-     - not started
+     - 29,608
+     - 394,518
+     - 42.3%
+     - 1.99 / 5.82
+     - 0.46 / 0.19
+     - 5.72 / 1.36
+     - 8.31 / 0.62
+     - 418 / 9
+     - 0
+     - 50
+     - met
 
-Each of these is the second attempt on a unit, after the runs on ``9c83b37`` stopped in
-the first iteration of detailed routing (``uk_ni_tx``, ``uk_part_ctl``) or in global
-routing (the fabric). The miss is listed in the README. Lower utilization or a wider
-routing stack (Metal4 and Metal5 carry under 3% of the box's wire) were not tried.
+* Detailed routing of ``uk_box`` went 1,286, 284, 194, 0 over four iterations, of
+  ``uk_ni_rx`` 1,344, 178, 130, 4, 0 over five, and of ``uk_fault_mgr`` 9,584, 3,603,
+  3,275, 105, 8, 0 over six. On revision ``14b369e``, with the platform's settings,
+  ``uk_box`` and ``uk_ni_rx`` took 66 and 58 minutes, and ``uk_fault_mgr`` still had
+  25,160 violations in its second iteration after 2 h 22 min.
+* Every reset tree is buffered to a fanout of 8 (9 in ``uk_fault_mgr``), and recovery
+  keeps at least 5.7 ns at the slow corner with the 2.5 ns input budget on ``rst_ni``.
+
+``uk_csr``, ``uk_ni_tx`` and the fabric are changed by the register boundaries between
+units, so their rows belong to the revision that carries that change and are not in the
+table. The same settings were tried on them on ``18dca37``, with the RTL from before
+that change.
+
+* ``uk_ni_tx`` with its two SRAM macros met, with 25,304 cells, 480,045 um2 and 41.6%,
+  setup 0.78 / 6.34 ns, hold 0.12 / 0.10 ns, recovery 6.17 / 8.53 ns and removal
+  1.09 / 0.50 ns, in 48 minutes. Detailed routing went 8,648, 2,691, 2,266, 71, 4, 4, 0,
+  and antenna repair added diodes and routed again from 46 to 0.
+* The fabric at 16 ports hardened its box block (1,308 violations after the first
+  iteration, 0 after the fifth) and was placing its 40 boxes on a die of 5.09 mm on a
+  side when this note was written.
+* ``uk_csr`` was started late and had reached the floorplan when this note was written.
 
 Gate-level checks
 =================
@@ -450,8 +434,7 @@ Not done
 * The block is not laid out. The stitched timing is before placement and misses setup
   between units by up to 10.65 ns on unbuffered nets (whole block, above). Whether
   those paths close once buffered and routed across the die is not measured.
-* Layout on this revision: only the box block of the fabric run signed off.
-  ``uk_ni_tx``, ``uk_part_ctl`` and the fabric did not finish, and ``uk_csr``,
-  ``uk_fault_mgr`` at 16 ports, ``uk_box`` at 64 ports and ``uk_ni_rx`` were not
-  started (Layout). The links between boxes are timed only by ``make synth``.
+* ``uk_csr``, ``uk_ni_tx`` and the fabric at 16 ports have no layout on the revision
+  that registers the paths between units (Layout). The links between boxes are timed
+  only by ``make synth``.
 * Recovery and removal are checked only in the layout runs that finished.
