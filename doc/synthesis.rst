@@ -226,8 +226,8 @@ and the first two iterations of the detailed router on revision ``268915c``, wit
 threads (``SYNTH_THREADS=8``) and the iterations capped. The machine was shared with
 other builds at a load average of 25 to 46.
 
-* Global routing had no overflow on any layer. Metal2 held 40.6% of its tracks, Metal3
-  39.1%, Metal4 5.3% and Metal5 4.1%, and the detailed router put 441 mm of wire on
+* Global routing had no overflow on any layer. Metal2 was 40.6% full, Metal3 39.1%,
+  Metal4 5.3% and Metal5 4.1%, and the detailed router put 441 mm of wire on
   Metal2 and 393 mm on Metal3 against 86 mm and 45 mm on Metal4 and Metal5.
 * The first iteration ended with 27,921 violations in 22 minutes, 90% of them on Metal2
   (13,934 shorts and 9,727 spacing violations). The second left 18,367, 94% on Metal2.
@@ -262,7 +262,7 @@ The runs below isolate the two settings on the same unit.
      - stopped in the second iteration
    * - ``18dca37``
      - tracks on the site grid, half kept
-     - 64.3% / 63.6% / 45.6% / 26.4% of the kept half
+     - 64.3% / 63.6% / 45.6% / 26.4% of the half left to it
      - 4,989, 1,431, 1,156, 12, 2, 2, 0
      - met, 13 minutes of detailed routing
 
