@@ -231,11 +231,12 @@ other builds at a load average of 25 to 46.
   Metal2 and 393 mm on Metal3 against 86 mm and 45 mm on Metal4 and Metal5.
 * The first iteration ended with 27,921 violations in 22 minutes, 90% of them on Metal2
   (13,934 shorts and 9,727 spacing violations). The second left 18,367, 94% on Metal2.
-* 97% of the violations lay more than 30 um inside the core edge and 1.5% touched
-  ``VDD`` or ``VSS``, so the pins, the supply ring and the core margin were not the
-  cause. The densest 50 um squares held up to 486 violations each, at 15 to 21 signal
-  pins per 100 um2 and a local utilization of 44% to 54%. The cell mix was ordinary
-  (1,350 flip-flops, 2,145 ``sg13g2_buf_1``, 1,116 hold buffers, 502 ``sg13g2_mux2_1``).
+* In the router's report after the second iteration, 97% of the violations lay more
+  than 30 um inside the core edge and 1.5% touched ``VDD`` or ``VSS``, so the pins, the
+  supply ring and the core margin were not the cause. The densest 50 um squares held up
+  to 486 violations each, at 15 to 21 signal pins per 100 um2 and a local utilization
+  of 44% to 54%. The cell mix was ordinary (1,350 flip-flops, 2,145 ``sg13g2_buf_1``,
+  1,116 hold buffers, 502 ``sg13g2_mux2_1``).
 * The 1,559 ports took 1,559 of 3,220 pin slots, up to 52 in 50 um of an edge.
 * With the platform's tracks, pin access saw 1,518 distinct cell and track offsets
   (290 s) against 81 on the site grid (65 s).
