@@ -387,8 +387,11 @@ that change.
   1.09 / 0.50 ns, in 48 minutes. Detailed routing went 8,648, 2,691, 2,266, 71, 4, 4, 0,
   and antenna repair added diodes and routed again from 46 to 0.
 * The fabric at 16 ports hardened its box block (1,308 violations after the first
-  iteration, 0 after the fifth) and was placing its 40 boxes on a die of 5.09 mm on a
-  side when this note was written.
+  iteration, 0 after the fifth) and placed its 40 boxes (10.0 mm2 of blocks on a die of
+  5.09 mm on a side). Global routing did not finish. It was still removing overflow in
+  its sixth extra iteration after 20 minutes, and 88% of the 20,000 overflowing cells of
+  its fifth report lay where the capacity is 0, over the box blocks, which take every
+  signal layer from Metal2 to Metal5. This cause is the fabric's own and is not fixed.
 * ``uk_csr`` was started late and had reached the floorplan when this note was written.
 
 Gate-level checks
