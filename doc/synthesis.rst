@@ -389,10 +389,14 @@ that change.
 * The fabric at 16 ports hardened its box block (1,308 violations after the first
   iteration, 0 after the fifth) and placed its 40 boxes (10.0 mm2 of blocks on a die of
   5.09 mm on a side). Global routing did not finish. It was still removing overflow in
-  its sixth extra iteration after 20 minutes, and 88% of the 20,000 overflowing cells of
-  its fifth report lay where the capacity is 0, over the box blocks, which take every
-  signal layer from Metal2 to Metal5. This cause is the fabric's own and is not fixed.
-* ``uk_csr`` was started late and had reached the floorplan when this note was written.
+  its tenth extra iteration of 30 after 25 minutes, and 88% of the 20,000 overflowing
+  routing cells listed in its tenth report lay where the capacity is 0, over the box
+  blocks, which take every signal layer from Metal2 to Metal5. This cause is the
+  fabric's own and is not fixed. The run at 8 ports was not made.
+* ``uk_csr`` (34,292 cells in synthesis, 538,064 um2 and 45% after clock tree synthesis)
+  was started late. Its first iteration of detailed routing ended with 12,273
+  violations, 77% of them on Metal2, and the second was at 90% with 6,077 when this
+  note was written, 39 minutes into the run.
 
 Gate-level checks
 =================
