@@ -172,6 +172,12 @@ constraints as ``make synth``. ``syn/synth.sh LAYOUT=1 UNIT=<unit>`` runs one un
   supply ring.
 * ``syn/pdn.tcl`` adds Metal5 stripes over each SRAM macro, which join its Metal4 straps
   (``VDD!``, ``VDDARRAY!``, ``VSS!``) and reach up to the TopMetal1 stripes.
+* ``syn/make_tracks.tcl`` lays the routing tracks of Metal1 to Metal5 on one grid, with
+  vertical tracks at the Metal2 pitch (0.48 um, the site width) and horizontal tracks at
+  the Metal1 pitch (0.42 um, nine to a row). The platform's tracks put Metal2 and Metal4
+  at 0.42 um.
+* ``syn/fastroute.tcl`` has global routing keep half of the tracks of every layer for
+  the detailed router, the flow's default, where the platform keeps 5%.
 * Hold is repaired with a 0.2 ns margin (``HOLD_SLACK_MARGIN``).
 
 A unit over 40,000 cells at 64 ports runs at 16 ports (``NUM_PORTS=16``), which is only
@@ -185,6 +191,66 @@ first synthesized with the box as a black box, where ``syn/blackboxes.tcl`` drop
 box parameters that the block's Liberty view does not have, and that netlist is passed
 to the layout run (``NETLISTS``). The box run drops ``NETLISTS`` and synthesizes the box
 from the RTL.
+
+Routing
+-------
+
+The earlier attempts stalled in detailed routing because Metal2 was overfilled. Global
+routing left Metal2 and Metal3 at about 40% of their tracks and Metal4 and Metal5 at
+about 5%, and the platform's Metal2 tracks were 0.42 um apart against the layer's
+0.48 um pitch, so a via pad on Metal2 came within 0.175 um of the wire on the next
+track (the rule is 0.21 um). Both were settings of the flow, not of the design.
+
+We took ``uk_part_ctl`` at 64 ports (13,050 cells in synthesis) through global routing
+and the first two iterations of the detailed router on revision ``268915c``, with 8
+threads (``SYNTH_THREADS=8``) and the iterations capped. The machine was shared with
+other builds at a load average of 25 to 46.
+
+* Global routing had no overflow on any layer. Metal2 was 40.6% full, Metal3 39.1%,
+  Metal4 5.3% and Metal5 4.1%, and the detailed router put 441 mm of wire on
+  Metal2 and 393 mm on Metal3 against 86 mm and 45 mm on Metal4 and Metal5.
+* The first iteration ended with 27,921 violations in 22 minutes, 90% of them on Metal2
+  (13,934 shorts and 9,727 spacing violations). The second left 18,367, 94% on Metal2.
+* In the router's report after the second iteration, 97% of the violations lay more
+  than 30 um inside the core edge and 1.5% touched ``VDD`` or ``VSS``, so the pins, the
+  supply ring and the core margin were not the cause. The densest 50 um squares held up
+  to 486 violations each, at 15 to 21 signal pins per 100 um2 and a local utilization
+  of 44% to 54%. The cell mix was ordinary (1,350 flip-flops, 2,145 ``sg13g2_buf_1``,
+  1,116 hold buffers, 502 ``sg13g2_mux2_1``).
+* The 1,559 ports took 1,559 of 3,220 pin slots, up to 52 in 50 um of an edge.
+* With the platform's tracks, pin access saw 1,518 distinct cell and track offsets
+  (290 s) against 81 on the site grid (65 s).
+
+The runs below isolate the two settings on the same unit.
+
+.. list-table:: ``uk_part_ctl`` at 64 ports, violations after each iteration of detailed routing
+   :header-rows: 1
+
+   * - revision
+     - settings
+     - Metal2 / Metal3 / Metal4 / Metal5 in global routing
+     - violations by iteration
+     - result
+   * - ``268915c``
+     - platform tracks, 5% kept
+     - 40.6% / 39.1% / 5.3% / 4.1%
+     - 27,921, 18,367
+     - stopped after two iterations
+   * - ``6e89e49``
+     - tracks on the site grid, 5% kept
+     - 41.3% / 38.2% / 7.0% / 2.2%
+     - 18,198 (Metal2 spacing 3,245, Metal2 shorts 10,479)
+     - stopped in the second iteration
+   * - ``18dca37``
+     - tracks on the site grid, half kept
+     - 64.3% / 63.6% / 45.6% / 26.4% of the half left to it
+     - 4,989, 1,431, 1,156, 12, 2, 2, 0
+     - met, 13 minutes of detailed routing
+
+With half of each layer kept, the detailed router moved wire up to Metal4 (214 mm) and
+Metal5 (151 mm) and left 320 mm on Metal2. One site of padding on each side of every
+cell gave 4,845, 1,292 and 883 violations in the first three iterations and was not
+kept, because the unit closed without it.
 
 Sign-off
 --------
@@ -207,13 +273,12 @@ with a missing report counts as failed.
 Results by unit
 ---------------
 
-The rows come from ``syn/synth.sh LAYOUT=1`` on revision ``14b369e``, read from each
-run's ``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. The runs used two
-threads each (``uk_ni_tx`` four), with up to six runs side by side on the six cores that
-a two-core CI run left free. Slacks are in ns. Cells exclude filler and decap cells, and
-utilization is the cell and macro area over the core area. Run time is the sum of the
-flow's steps. The later change to the label abort (design review, RV-7) adds one input
-to ``uk_part_ctl`` and one output to ``uk_fault_mgr``. Neither was laid out again.
+The rows come from ``syn/synth.sh LAYOUT=1`` on revision ``18dca37``, read from each
+run's ``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. Up to three runs
+went side by side, with three to five threads each, on a machine shared with other
+builds (load average 25 to 46). Slacks are in ns. Cells exclude filler and decap cells,
+and utilization is the cell and macro area over the core area. Run time is the sum of
+the flow's steps.
 
 .. list-table:: Results of ``make pnr`` by unit
    :header-rows: 1
@@ -231,95 +296,87 @@ to ``uk_part_ctl`` and one output to ``uk_fault_mgr``. Neither was laid out agai
      - DRC
      - run (min)
      - result
-   * - ``uk_box``, block of the fabric run
-     - 16
-     - 5,220
-     - 89,377
-     - 44.6%
-     - 2.13 / 6.65
-     - 0.39 / 0.17
-     - 7.78 / 0.46
-     - 9.15 / 0.26
-     - 46 / 8
+   * - ``uk_part_ctl``
+     - 64
+     - 15,059
+     - 206,789
+     - 45.5%
+     - 1.78 / 6.74
+     - 0.46 / 0.19
+     - 6.11 / 0.94
+     - 8.51 / 0.43
+     - 223 / 8
      - 0
-     - 76
+     - 22
      - met
    * - ``uk_box``, ``stage_i`` live
      - 64
-     - 5,287
-     - 90,539
-     - 44.6%
-     - 2.53 / 6.60
-     - 0.44 / 0.19
-     - 6.61 / 0.73
-     - 8.68 / 0.40
+     - 5,278
+     - 90,201
+     - 44.4%
+     - 1.65 / 6.67
+     - 0.38 / 0.19
+     - 6.82 / 1.00
+     - 8.77 / 0.50
      - 48 / 8
      - 0
-     - 66
+     - 8
      - met
    * - ``uk_ni_rx``
      - 64
-     - 5,323
-     - 121,460
+     - 5,331
+     - 121,436
      - 43.7%
-     - 4.21 / 6.95
-     - 0.47 / 0.19
-     - 6.22 / 0.98
-     - 8.53 / 0.47
-     - 151 / 8
+     - 4.17 / 6.92
+     - 0.47 / 0.20
+     - 6.39 / 0.97
+     - 8.61 / 0.48
+     - 155 / 8
      - 0
-     - 58
+     - 8
      - met
-
-* The box block's worst setup path runs from ``in_dead_i[1]`` to an input FIFO's count,
-  and its typical corner, which the fabric reads in synthesis, keeps 5.18 ns of setup
-  and 0.30 ns of hold. The same three units gave the same figures on the earlier
-  revision ``c683124``.
-* Every reset tree is buffered to a fanout of 8, and recovery keeps at least 6.2 ns at
-  the slow corner with the 2.5 ns input budget on ``rst_ni``.
-
-The other units did not finish, on this revision or on ``9c83b37`` before it, and have
-no figure. Detailed routing is where they stall. The box needs four iterations of the
-detailed router, from 2,891 violations after the first, in 37 minutes. The larger units
-start from about one violation per cell, and each iteration takes one to two hours on
-two threads.
-
-.. list-table:: Runs that did not finish
-   :header-rows: 1
-
-   * - unit
-     - ports
-     - area (um2), utilization
-     - reached
-   * - ``uk_part_ctl``
-     - 64
-     - 182,552, 40%
-     - still in detailed routing when this note was written, after 3 h 14 min: 29,328
-       violations after the first iteration, 19,430 after the second, 18,796 at 70% of
-       the third
    * - ``uk_fault_mgr``
      - 16
-     - 360,126, 39%
-     - stopped after 2 h 22 min of detailed routing: 27,948 violations after the first
-       iteration, 25,160 at 40% of the second
-   * - ``uk_ni_tx`` with two SRAM macros
-     - 64
-     - 459,751, 40%
-     - stopped after 74 minutes of detailed routing, at 60% of the first iteration
-       with 12,748 violations, to free cores for the runs above
-   * - ``uk_fabric`` above the box block
-     - 16
-     - 10,346,750, 41%
-     - stopped in global routing, to free cores; its box block signed off (above)
-   * - ``uk_csr``
-     - 64
-     - (34,292 cells in synthesis)
-     - not started
+     - 29,608
+     - 394,518
+     - 42.3%
+     - 1.99 / 5.82
+     - 0.46 / 0.19
+     - 5.72 / 1.36
+     - 8.31 / 0.62
+     - 418 / 9
+     - 0
+     - 50
+     - met
 
-Each of these is the second attempt on a unit, after the runs on ``9c83b37`` stopped in
-the first iteration of detailed routing (``uk_ni_tx``, ``uk_part_ctl``) or in global
-routing (the fabric). The miss is listed in the README. Lower utilization or a wider
-routing stack (Metal4 and Metal5 carry under 3% of the box's wire) were not tried.
+* Detailed routing of ``uk_box`` went 1,286, 284, 194, 0 over four iterations, of
+  ``uk_ni_rx`` 1,344, 178, 130, 4, 0 over five, and of ``uk_fault_mgr`` 9,584, 3,603,
+  3,275, 105, 8, 0 over six. On revision ``14b369e``, with the platform's settings,
+  ``uk_box`` and ``uk_ni_rx`` took 66 and 58 minutes, and ``uk_fault_mgr`` still had
+  25,160 violations in its second iteration after 2 h 22 min.
+* Every reset tree is buffered to a fanout of 8 (9 in ``uk_fault_mgr``), and recovery
+  keeps at least 5.7 ns at the slow corner with the 2.5 ns input budget on ``rst_ni``.
+
+``uk_csr``, ``uk_ni_tx`` and the fabric are changed by the register boundaries between
+units, so their rows belong to the revision that carries that change and are not in the
+table. The same settings were tried on them on ``18dca37``, with the RTL from before
+that change.
+
+* ``uk_ni_tx`` with its two SRAM macros met, with 25,304 cells, 480,045 um2 and 41.6%,
+  setup 0.78 / 6.34 ns, hold 0.12 / 0.10 ns, recovery 6.17 / 8.53 ns and removal
+  1.09 / 0.50 ns, in 48 minutes. Detailed routing went 8,648, 2,691, 2,266, 71, 4, 4, 0,
+  and antenna repair added diodes and routed again from 46 to 0.
+* The fabric at 16 ports hardened its box block (1,308 violations after the first
+  iteration, 0 after the fifth) and placed its 40 boxes (10.0 mm2 of blocks on a die of
+  5.09 mm on a side). Global routing did not finish. It was still removing overflow in
+  its tenth extra iteration of 30 after 25 minutes, and 88% of the 20,000 overflowing
+  routing cells listed in its tenth report lay where the capacity is 0, over the box
+  blocks, which take every signal layer from Metal2 to Metal5. This cause is the
+  fabric's own and is not fixed. The run at 8 ports was not made.
+* ``uk_csr`` (34,292 cells in synthesis, 538,064 um2 and 45% after clock tree synthesis)
+  was started late. Its first iteration of detailed routing ended with 12,273
+  violations, 77% of them on Metal2, and the second was at 90% with 6,077 when this
+  note was written, 39 minutes into the run.
 
 Gate-level checks
 =================
@@ -332,9 +389,9 @@ form takes its inputs through the specify block. The fabric's link taps keep the
 names through synthesis (``syn/blackboxes.tcl``), so the test forces a link where the
 RTL tests do. The tests are in ``syn/test_gates.py``.
 
-On revision ``fc851bd`` the netlist has 209,615 cells and 4.29 mm2 and took 76 minutes
-at 1.0 GB, beside four layout runs. The simulation took 251 s. Both tests also passed on
-``9c83b37`` (207,806 cells).
+On revision ``18dca37`` the netlist has 209,615 cells and 4.29 mm2. Synthesis took 22
+minutes at 1.0 GB beside two layout runs, and the simulation 7 minutes. Both tests also
+passed on ``fc851bd`` (the same cell count) and on ``9c83b37`` (207,806 cells).
 
 .. list-table::
    :header-rows: 1
@@ -365,8 +422,7 @@ Not done
 * The block is not laid out. The stitched timing is before placement with no wire load
   (whole block, above). Whether the paths between units close once buffered and routed
   across the die is not measured.
-* Layout on this revision: only the box block of the fabric run signed off.
-  ``uk_ni_tx``, ``uk_part_ctl`` and the fabric did not finish, and ``uk_csr``,
-  ``uk_fault_mgr`` at 16 ports, ``uk_box`` at 64 ports and ``uk_ni_rx`` were not
-  started (Layout). The links between boxes are timed only by ``make synth``.
+* ``uk_csr``, ``uk_ni_tx`` and the fabric at 16 ports have no layout on the revision
+  that registers the paths between units (Layout). The links between boxes are timed
+  only by ``make synth``.
 * Recovery and removal are checked only in the layout runs that finished.
