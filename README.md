@@ -7,8 +7,8 @@ virtual channels and end-to-end retransmission, and runs on one 80 MHz clock. Th
 targets IHP SG13G2.
 
 The `VERSION` register at 0x008 reads 1.0 (0x0000_0100, major 1 and minor 0). The layout
-and the timing of the whole block of this revision are not finished (Known issues), so
-it is not yet signed off for tape-out.
+of the whole block of this revision is not finished (Known issues), so it is not yet
+signed off for tape-out.
 
 ```
  tile 0  ── uk_ni_tx ──┐                                              ┌── uk_ni_rx ── tile 0
@@ -102,8 +102,8 @@ slang and Yosys). The repeated units have no parameters, so the simulation build
 
 ## Measured results
 
-Figures from `make test` at 64 ports in Verilator, in the `.ci/run` of this landing on 2
-cores, against the requirements' targets.
+Figures from `make test` at 64 ports in Verilator, in the multi-core `.ci/run` of this
+landing (CI time, below), against the requirements' targets.
 
 | figure | target | measured |
 |---|---|---|
@@ -152,42 +152,46 @@ by unit before placement, then the unit netlists stitched into one netlist of th
 
 Layout (`make pnr`, `doc/synthesis.rst`, Layout). A met row has every net routed with no
 router DRC violation, and setup, hold, recovery and removal met at both corners with the
-reset tree buffered:
+reset tree buffered. The routing tracks now lie on each layer's own pitch and global
+routing keeps half of every layer's tracks for the detailed router, which removed the
+cause of the earlier stalls (`doc/synthesis.rst`, Routing):
 
 | unit | ports | cells | area (um²) | utilization | setup slow / fast (ns) | hold slow / fast (ns) | run (min) | result |
 |---|---|---|---|---|---|---|---|---|
-| `uk_box`, the block hardened for the fabric | 16 | 5,220 | 89,377 | 44.6% | 2.13 / 6.65 | 0.39 / 0.17 | 76 | met |
-| `uk_box`, `stage_i` live | 64 | 5,287 | 90,539 | 44.6% | 2.53 / 6.60 | 0.44 / 0.19 | 66 | met |
-| `uk_ni_rx` | 64 | 5,323 | 121,460 | 43.7% | 4.21 / 6.95 | 0.47 / 0.19 | 58 | met |
-| `uk_part_ctl` | 64 | | 182,552 placed | 40% | | | | missed: in the third iteration of detailed routing after 3 h 14 min (19,430 violations after the second) |
-| `uk_fault_mgr` | 16 | | 360,126 placed | 39% | | | | missed: stopped in the second iteration of detailed routing (25,160 violations) |
-| `uk_ni_tx` with two SRAM macros | 64 | | 459,751 placed | 40% | | | | missed: stopped in the first iteration of detailed routing (12,748 violations at 60%) |
-| `uk_fabric` above its box blocks | 16 | | 10,346,750 placed | 41% | | | | missed: stopped in global routing |
-| `uk_csr` | 64 | 34,292 in synthesis | | | | | | not started |
+| `uk_part_ctl` | 64 | 15,059 | 206,789 | 45.5% | 1.78 / 6.74 | 0.46 / 0.19 | 22 | met |
+| `uk_box`, `stage_i` live | 64 | 5,278 | 90,201 | 44.4% | 1.65 / 6.67 | 0.38 / 0.19 | 8 | met |
+| `uk_ni_rx` | 64 | 5,331 | 121,436 | 43.7% | 4.17 / 6.92 | 0.47 / 0.20 | 8 | met |
+| `uk_fault_mgr` | 16 | 29,608 | 394,518 | 42.3% | 1.99 / 5.82 | 0.46 / 0.19 | 50 | met |
+| `uk_ni_tx` with two SRAM macros | 64 | 25,304 | 480,045 | 41.6% | 0.78 / 6.34 | 0.12 / 0.10 | 48 | met |
+| `uk_fabric` above its box block | 16 | | | | | | | missed: the box block routed with no violation, and global routing of the fabric was still overflowing after 30 minutes, over the box blocks, which take every signal layer from Metal2 to Metal5 |
+| `uk_csr` | 64 | | | | | | | missed: on the RTL before its read data was registered, cut in the third iteration of detailed routing (3,538 violations left) |
 
-These rows are from revision 14b369e. The later label-abort change adds one input to
-`uk_part_ctl` and one output to `uk_fault_mgr`, which were not laid out again.
+The rows are from revision 18dca37. Its RTL of the five met units and its flow settings
+are those of this landing, which changed only `uk_fabric`, `uk_min` and `uk_csr`. The
+fabric and `uk_csr` were not laid out on this landing's RTL. Recovery and removal figures
+and the reset trees are in `doc/synthesis.rst`.
 
-The gate-level checks passed on the block's netlist at 8 ports of this revision (`make
-pnr`, last step, 209,615 cells, `syn/gate_sim.py`). From X in Icarus, 190 of 199 control
-outputs are unknown before reset, and all 199 are known in each of the 64 cycles after
-it. A bit stuck on stage-2 link 5 under 60% load was labelled after 64 cycles, and the 5
-affected flows resumed within 238 cycles (limit 1,500), with every delivery checked
-against the reference model.
+The gate-level checks passed on the block's netlist at 8 ports of revision 18dca37 (`make
+pnr`, last step, 209,615 cells, `syn/gate_sim.py`): from X in Icarus every control output
+is known after reset, and a bit stuck on stage-2 link 5 under 60% load was labelled and
+the affected flows resumed within the 1,500-cycle limit, with every delivery checked
+against the reference model. They were not run on this landing's RTL of the fabric and
+`uk_csr`.
 
 Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
-| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`), other cores loaded | at most 75 minutes, cut at 120 | 121 min 34 s, missed: top-level build done at 36 min, tests and unit benches done at 86 min, mutants 39 min (the proofs ended at 21 min, beside the build) |
-| top-level simulation speed with coverage (`test_perf`, `make test`) | | 242 ns of simulated time a second in the loaded 2-core run (1,170 ns without coverage on an idle machine) |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes, cut at 120 | missed, not finished: the coverage-instrumented top-level build alone took 58 min 30 s, and 2 of the 15 top-level test modules had ended when the run was stopped at 77 min |
+| `.ci/run` from a clean clone, 6 to 8 cores | about 30 minutes | CI8_FIGURE |
 
-The CI run was measured from a clean clone of this revision's tests and RTL with
-`taskset -c 0,1 env -u HOME bash .ci/run` on one 8-core machine. The other six cores
-carried four layout runs, a gate-level synthesis and, for its last 11 minutes, a second
-two-core run on cores 6 and 7 (load average 10 to 17). It closed with 409 passed,
-0 failed. The second run, beside one layout run only, had not finished when this
-revision landed.
+The two-core run was made on revision 85b46af, whose tests and RTL of the interconnect
+are those of this landing, with `taskset -c 0,1 env -u HOME bash .ci/run` on one 8-core
+machine. The other six cores carried two or three layout runs and, from its 46th minute,
+the 6-core run below. By the stop, lint, elaboration, the model's tests (51
+passed), the lockstep controller's tests (214 passed) and every mutant (35 killed, two
+waived) had finished, 9 of the 11 proofs had passed, and the unit benches had passed 97
+tests and were still running. CI8_TEXT
 
 ## Known issues
 
@@ -212,22 +216,28 @@ Not built yet:
   counterexample to cycles 12 and 6, and `orderdeep` was not run. Delivery and order
   across the fabric rest on the unbounded box proofs, the box checkers on all 224 boxes
   in simulation and the tests (`doc/verification.rst`, Formal proofs).
-- `make pnr` signed off `uk_box` (as the fabric's block and at 64 ports) and `uk_ni_rx`.
-  The second attempts at `uk_part_ctl` and `uk_ni_tx` at 64 ports, `uk_fault_mgr` and
-  the fabric at 16 ports did not finish (`doc/synthesis.rst`, Layout). Detailed routing
-  starts from about one violation per cell in these units and takes one to two hours
-  per iteration on two threads. `uk_part_ctl` was still routing with 18,796 violations
-  after 3 h 14 min, and the others were stopped with 12,748 to 25,160 violations left or
-  in global routing to free cores. `uk_csr` was not started. Lower utilization and more
-  routing on Metal4 and Metal5 were not tried.
-  The links between boxes are timed only by `make synth`, before placement.
+- `make pnr` signs off `uk_part_ctl`, `uk_box`, `uk_ni_rx`, `uk_ni_tx` at 64 ports and
+  `uk_fault_mgr` at 16 since the routing tracks and the global-routing reserve were fixed
+  (`doc/synthesis.rst`, Routing). The fabric at 16 ports still overflows in global
+  routing over its box blocks, which take every signal layer from Metal2 to Metal5, and
+  that cause is not fixed; the fabric at 8 ports was not run. `uk_csr` was cut in
+  detailed routing on its RTL from before the registered read data. Neither the fabric
+  nor `uk_csr` was laid out on this landing's RTL, and the clock-tree step of the
+  fabric run reported -3.72 ns of setup at `fabric_tx_rsp_o` before routing. The links
+  between boxes are timed only by `make synth`, before placement.
+- `uk_ni_tx`'s fast-corner hold slack after layout is 0.10 ns: met, but under the flow's
+  0.2 ns repair margin.
 
 Missed targets:
-- The two-core CI run with the other cores loaded took 121 min 34 s, over the 75-minute
-  target and over the 120-minute cut of CI. The coverage-instrumented
-  top-level build took 36 minutes, the tests and unit benches 50 more, and the mutants
-  39. This landing added 19 top-level tests (about 10 minutes of the two-core run). No
-  step was cut to meet the target.
+- `.ci/run` does not fit two cores: the top-level build alone took 58 min 30 s there
+  (Measured results), against 75 minutes for the whole run and a CI cut at 120. The
+  changes of this landing (ccache shared with the mutant copies, blocks built first at
+  `-O2`, the mutants beside the tests at a lower priority, CPU-second time limits) were
+  measured on parts of the suite on a loaded machine (`doc/verification.rst`, CI cost),
+  not on a whole two-core run. Of the top build's CPU time, most goes to the parent's
+  C++ of the hierarchical build, and a top-level test spends 96% of its time in the
+  simulator. No step was cut to meet the target. A machine with two cores would not
+  land a run of this suite.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - Hold misses before placement at the SRAM pins of the transmitters (-0.66 ns slow,
@@ -299,6 +309,15 @@ Weaknesses found by the designers, the verifiers and review:
 - A port sees a stage-m box's flag one cycle after the fabric, so a head waiting for a box
   that enters is sent one cycle later than before, and a leaving box reads inactive from
   the cycle in which both VCs are held.
+- Every APB transfer now takes one wait state, so polling loops are a third slower. A
+  `PART_CMD` write that sees busy in its wait state is taken as an abort even if the
+  command ends before the write completes. Two checker assertions of `uk_csr` compare
+  `prdata` with the block's own read multiplexer, so they check the timing and not the
+  values, and the top-level check of the sample edge uses one register
+  (`PART_MASK_ACTIVE48`).
+- Switch done leaves the fabric one cycle later than before, which adds a cycle to each
+  table update that switches boxes. The fault manager's minimum wait of five cycles
+  covers it by reasoning, with no test of its own.
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
 - The fault manager's 448 link counters are about 113,000 cells.
 - Some lines that every test runs are counted as never reached by Verilator's coverage
