@@ -357,10 +357,11 @@ the flow's steps.
 * Every reset tree is buffered to a fanout of 8 (9 in ``uk_fault_mgr``), and recovery
   keeps at least 5.7 ns at the slow corner with the 2.5 ns input budget on ``rst_ni``.
 
-``uk_csr``, ``uk_ni_tx`` and the fabric are changed by the register boundaries between
-units, so their rows belong to the revision that carries that change and are not in the
-table. The same settings were tried on them on ``18dca37``, with the RTL from before
-that change.
+``uk_csr`` and the fabric are changed by the register boundaries between units, so their
+rows belong to the revision that carries that change and are not in the table. The same
+settings were tried on them, and on ``uk_ni_tx``, on ``18dca37``, with the RTL from
+before that change. The RTL of ``uk_ni_tx`` is not changed by it, so its run below holds
+for the later revision too.
 
 * ``uk_ni_tx`` with its two SRAM macros met, with 25,304 cells, 480,045 um2 and 41.6%,
   setup 0.78 / 6.34 ns, hold 0.12 / 0.10 ns, recovery 6.17 / 8.53 ns and removal
@@ -375,8 +376,9 @@ that change.
   fabric's own and is not fixed. The run at 8 ports was not made.
 * ``uk_csr`` (34,292 cells in synthesis, 538,064 um2 and 45% after clock tree synthesis)
   was started late. Its first iteration of detailed routing ended with 12,273
-  violations, 77% of them on Metal2, and the second was at 90% with 6,077 when this
-  note was written, 39 minutes into the run.
+  violations, 77% of them on Metal2, and later iterations reached 0. The run was then
+  stopped in the routing after antenna repair, to free cores for a CI run, so it has no
+  timing figure.
 
 Gate-level checks
 =================
@@ -422,7 +424,7 @@ Not done
 * The block is not laid out. The stitched timing is before placement with no wire load
   (whole block, above). Whether the paths between units close once buffered and routed
   across the die is not measured.
-* ``uk_csr``, ``uk_ni_tx`` and the fabric at 16 ports have no layout on the revision
+* ``uk_csr`` and the fabric at 16 ports have no layout on the revision
   that registers the paths between units (Layout). The links between boxes are timed
   only by ``make synth``.
 * Recovery and removal are checked only in the layout runs that finished.

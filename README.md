@@ -164,7 +164,7 @@ cause of the earlier stalls (`doc/synthesis.rst`, Routing):
 | `uk_fault_mgr` | 16 | 29,608 | 394,518 | 42.3% | 1.99 / 5.82 | 0.46 / 0.19 | 50 | met |
 | `uk_ni_tx` with two SRAM macros | 64 | 25,304 | 480,045 | 41.6% | 0.78 / 6.34 | 0.12 / 0.10 | 48 | met |
 | `uk_fabric` above its box block | 16 | | | | | | | missed: the box block routed with no violation, and global routing of the fabric was still overflowing after 30 minutes, over the box blocks, which take every signal layer from Metal2 to Metal5 |
-| `uk_csr` | 64 | | | | | | | missed: on the RTL before its read data was registered, cut in the third iteration of detailed routing (3,538 violations left) |
+| `uk_csr` | 64 | | | | | | | missed: on the RTL before its read data was registered, detailed routing reached 0 violations, then the run was stopped in the routing after antenna repair to free cores, so it has no timing figure |
 
 The rows are from revision 18dca37. Its RTL of the five met units and its flow settings
 are those of this landing, which changed only `uk_fabric`, `uk_min` and `uk_csr`. The
@@ -220,8 +220,9 @@ Not built yet:
   `uk_fault_mgr` at 16 since the routing tracks and the global-routing reserve were fixed
   (`doc/synthesis.rst`, Routing). The fabric at 16 ports still overflows in global
   routing over its box blocks, which take every signal layer from Metal2 to Metal5, and
-  that cause is not fixed; the fabric at 8 ports was not run. `uk_csr` was cut in
-  detailed routing on its RTL from before the registered read data. Neither the fabric
+  that cause is not fixed; the fabric at 8 ports was not run. `uk_csr`, on its RTL from
+  before the registered read data, reached 0 violations in detailed routing and was
+  stopped after it, with no timing read. Neither the fabric
   nor `uk_csr` was laid out on this landing's RTL, and the clock-tree step of the
   fabric run reported -3.72 ns of setup at `fabric_tx_rsp_o` before routing. The links
   between boxes are timed only by `make synth`, before placement.
