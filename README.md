@@ -102,8 +102,8 @@ slang and Yosys). The repeated units have no parameters, so the simulation build
 
 ## Measured results
 
-Figures from `make test` at 64 ports in Verilator, in the multi-core `.ci/run` of this
-landing (CI time, below), against the requirements' targets.
+Figures from `make test` at 64 ports in Verilator, against the requirements' targets
+(which run each comes from is said under CI time, below).
 
 | figure | target | measured |
 |---|---|---|
@@ -183,7 +183,7 @@ Simulation speed and CI time:
 | figure | target | measured |
 |---|---|---|
 | `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes, cut at 120 | missed, not finished: the coverage-instrumented top-level build alone took 58 min 30 s, and 2 of the 15 top-level test modules had ended when the run was stopped at 77 min |
-| `.ci/run` from a clean clone, 6 to 8 cores | about 30 minutes | CI8_FIGURE |
+| `.ci/run` from a clean clone, 6 to 8 cores | about 30 minutes | missed, not finished when this revision landed: the top-level build took 48 min, and at 59 min lint, elab, the mutants (35 killed), the model and lockstep tests, 12 of 15 top-level modules (89 tests) and every proof but the last had passed, with no failure |
 
 The two-core run was made on revision 85b46af, whose tests and RTL of the interconnect
 are those of this landing, with `taskset -c 0,1 env -u HOME bash .ci/run` on one 8-core
@@ -191,7 +191,15 @@ machine. The other six cores carried two or three layout runs and, from its 46th
 the 6-core run below. By the stop, lint, elaboration, the model's tests (51
 passed), the lockstep controller's tests (214 passed) and every mutant (35 killed, two
 waived) had finished, 9 of the 11 proofs had passed, and the unit benches had passed 97
-tests and were still running. CI8_TEXT
+tests and were still running.
+
+The multi-core run was made from a clean clone of 6e42a8d (this landing's tests and RTL;
+the later commits change only documents and the layout flow's files in `syn/`, which CI
+does not use) on cores 2 to 7 beside two layout runs, and on all 8
+cores from its 33rd minute. Coverage had not been merged when this revision landed, so
+the coverage figures above are those of the previous landing, and the latency,
+throughput and isolation figures are from that landing's run too (the two recovery
+figures were measured again, above).
 
 ## Known issues
 
@@ -397,8 +405,8 @@ Measured results of the lockstep controller, against the targets of its plan:
 | hold slack before placement, slow / fast (`make synth-lockstep`) | at least 0 | -0.57 / -0.20 ns at the macros' data and address pins, left to the layout flow's hold repair |
 
 The test figures are from the `make test` of the two-core CI measurement below (revision
-85b46af), and the block's tests passed again after the change to `uk_ls_epoch` that
-closed its timing. The
+85b46af), and the block's tests passed again, in the multi-core run, after the change
+to `uk_ls_epoch` that closed its timing. The
 replay compare of `uk_ls_epoch` was restructured to meet setup (`doc/lockstep/synthesis.rst`),
 with no cycle added.
 
