@@ -183,7 +183,7 @@ Simulation speed and CI time:
 | figure | target | measured |
 |---|---|---|
 | `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes, cut at 120 | missed, not finished: the coverage-instrumented top-level build alone took 58 min 30 s, and 2 of the 15 top-level test modules had ended when the run was stopped at 77 min |
-| `.ci/run` from a clean clone, 6 to 8 cores | about 30 minutes | missed, not finished when this revision landed: the top-level build took 48 min, and at 59 min lint, elab, the mutants (35 killed), the model and lockstep tests, 12 of 15 top-level modules (89 tests) and every proof but the last had passed, with no failure |
+| `.ci/run` from a clean clone, 6 to 8 cores | about 30 minutes | missed, not finished when this revision landed: the top-level build took 48 min, and at 60 min lint, elab, the mutants (35 killed), the model and lockstep tests, 13 of 15 top-level modules (105 tests) and every proof but the last had passed, with no failure |
 
 The two-core run was made on revision 85b46af, whose tests and RTL of the interconnect
 are those of this landing, with `taskset -c 0,1 env -u HOME bash .ci/run` on one 8-core
