@@ -190,7 +190,7 @@ are those of this landing, with `taskset -c 0,1 env -u HOME bash .ci/run` on one
 machine. The other six cores carried two or three layout runs and, from its 46th minute,
 the 6-core run below. By the stop, lint, elaboration, the model's tests (51
 passed), the lockstep controller's tests (214 passed) and every mutant (35 killed, two
-waived) had finished, 9 of the 11 proofs had passed, and the unit benches had passed 97
+waived) had finished, 9 of the 13 proofs had passed, and the unit benches had passed 97
 tests and were still running.
 
 The multi-core run was made from a clean clone of 6e42a8d (this landing's tests and RTL;
