@@ -20,8 +20,11 @@ from run_units import known_issues  # noqa: E402  tests listed in dv/known_issue
 
 TEST_DIR = ROOT / "dv" / "tests" / "top"
 MODEL_DIR = ROOT / "dv" / "model"
-BUILD_DIR = ROOT / "build" / "top"
-COVERAGE_BUILD_DIR = ROOT / "build" / "top_cov"
+# UK_TEST_PORTS builds a smaller block for quick runs while working (tests ship at 64).
+TEST_PORTS = os.environ.get("UK_TEST_PORTS")
+PORT_SUFFIX = f"_n{TEST_PORTS}" if TEST_PORTS else ""
+BUILD_DIR = ROOT / "build" / f"top{PORT_SUFFIX}"
+COVERAGE_BUILD_DIR = ROOT / "build" / f"top_cov{PORT_SUFFIX}"
 CONTROL_FILE = TEST_DIR / "uk_min_tb.vlt"
 TOP = "uk_min"
 SIM_SEED = 1
@@ -55,7 +58,7 @@ VERILATOR_ARGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "--verilate-jobs", str(BUILD_JOBS),
-] + verilator_hier.ARGUMENTS
+] + verilator_hier.ARGUMENTS + ([f"+define+UK_NUM_PORTS={TEST_PORTS}"] if TEST_PORTS else [])
 
 
 class TopRunner(verilator_hier.HierarchicalVerilator):
