@@ -154,7 +154,13 @@ source itself is a member when it lies in that subcube.
 The ingress accepts one beat per cycle when the network has room. A packet is refused
 whole, with no beat reaching any egress, when its destination lies outside the source's
 partition or when the pair is unreachable under the current fault labels. A refused
-packet is still consumed at the ingress and reported once on the status port. A pair whose
+packet is still consumed at the ingress and reported once on the status port. A multicast
+is refused whole when the pair of the source and ``tdest`` is unreachable. Otherwise it
+goes to its reachable members, and each member without a path is given up and reported
+with code 5. The ports see the first step of a fault update after the 7th edge from the
+``FAULT_COMMIT`` write and the second step after the 15th (register note, Fault
+configuration). A first beat is refused or sent under the state that its port sees, so a
+packet at the ingress during an update may meet either state. A pair whose
 only clean path in either direction needs a stage-m box that is enabled but not yet
 switched into the path is not refused. Its packet waits at the ingress until the box is in
 the path, and later packets of the same ingress wait behind it. A source learns that the
@@ -184,7 +190,9 @@ head on the exchange path always finds its box (fabric note, Bypass).
    * - 5
      - dropped
      - outstanding packet dropped because its pair became unreachable, or multicast member
-       given up because it has no path (the member's port is reported)
+       given up because it has no path (the member's port is reported); the packet may
+       already have been delivered, or still be delivered to a member whose data path is
+       clean
    * - 6
      - memory error
      - uncorrectable word in the retransmission buffer, packet not resent
@@ -386,7 +394,9 @@ has switched is done at most 2 x 16,383 + 16 cycles after the switch, whatever t
 traffic of other partitions (fault manager note, update sequence).
 
 ``PART_TIMEOUT`` limits the wait. When it is T (not 0) and the switch has not been taken
-in the first T cycles of the hold, the command ends with code 2 and nothing switched.
+in the first T cycles of the hold, the command ends with code 2 and nothing switched. The
+command ends with code 2 in cycle T + 1 of the hold, and a switch due in that cycle is not
+taken, so on an idle region 5 is the least T that switches.
 
 A fault label in the region ends the command with code 3 and nothing switched when, in a
 cycle of the wait, the fault manager has put out the label's dead marks (its first step)
@@ -397,18 +407,20 @@ the controller takes no switch while the fault manager prepares a first step for
 region. On an idle region a ``FAULT_COMMIT`` that completes on the 2nd edge after the go
 or later therefore never aborts the command. The register note (partition commands) gives the edges for earlier commits.
 
-A rejected command reports on the 2nd edge after the write.
-``PART_STATUS`` shows a result from the edge after it is reported, so a read that completes
-on the 2nd edge after the report returns it and one that completes on the 1st still reads
-busy.
+``PART_STATUS`` holds a result from the edge after the command reports it. A read returns
+it when the edge that ends the read's setup phase (edge 1 of APB timing) is that edge or a
+later one, and a read whose setup phase ends on the reporting edge still reads busy.
+Counting edges from the one that completes the ``PART_CMD`` write, a rejection is reported
+on the 2nd edge and returned from the 3rd, and a done on an idle region is reported on the
+21st edge and returned from the 22nd.
 
 Software aborts a running command by writing ``PART_CMD`` with bit 30 set while
 ``PART_STATUS`` shows busy. That write is never refused for being made while busy, and
 its other bits are ignored. A command that has not switched ends with code 3, its region
 keeps its old masks and forced bits, the hold is released, and the region runs on as
 before the command. The abort reaches the controller in the cycle after the write's access
-phase, so the command ends on the edge after the abort write completes and ``PART_STATUS``
-shows the error from the edge after that. An abort that arrives after the switch has no
+phase, so the command reports the error on the 1st edge after the abort write completes,
+and ``PART_STATUS`` returns it from the 2nd. An abort that arrives after the switch has no
 effect and the command ends with done. While not busy, a write with bit 30 set does
 nothing beyond what its bit 31 does, and is not an error.
 
@@ -562,7 +574,9 @@ copy goes in the unicast space with the resync flag and its next unicast sequenc
 and is retired by a unicast acknowledgment. The copy also sets header bit 8, which unicast
 numbers leave clear, and the receiver delivers it with ``tuser[1]`` set. For order and
 duplicates it is a unicast with the resync flag, so accepting it restarts the expected
-number and clears the stored multicast number of that source.
+number and clears the stored multicast number of that source. A member whose path
+changes while its multicast is outstanding is either given up with code 5 or served, and
+one of the two always happens.
 
 These rules are checked by the protocol models (``make model``); see
 ``doc/protocol.rst``.
@@ -703,8 +717,9 @@ the assertion of ``rst_ni`` up to that 3rd edge:
 A reset in mid-traffic loses everything in flight. A packet that was leaving an egress
 stops without its last beat, and the consumer must discard such a partial packet. A
 packet that was entering an ingress is lost as well, and the first beat accepted after
-reset starts a new packet. After
-reset the state is:
+reset starts a new packet. ``rst_ni`` is also the reset of the tiles' stream interfaces. A
+tile holds ``tvalid`` low while it is low and starts a new packet after it, and a consumer
+discards a packet that a reset cut. After reset the state is:
 
 .. list-table::
    :header-rows: 1

@@ -277,7 +277,7 @@ Errors
 The slave answers ``PSLVERR`` and changes nothing in these cases:
 
 - an address that is not in the map, including one that is not word aligned;
-- a write to a read-only register;
+- a write to a read-only (RO) or clear-on-read (RC) register;
 - a write with ``PPROT[0]`` low (an unprivileged access);
 - a write to ``PART_MASK`` or ``PART_TIMEOUT`` while ``PART_STATUS`` shows busy, and a
   write to ``PART_CMD`` while busy that does not set bit 30 (abort), busy being taken
@@ -411,8 +411,9 @@ Counting rising edges from the one that completes the ``PART_CMD`` go on an idle
 the masks change on the 7th. An abort write that completes on the 6th edge or earlier
 meets the command before the switch (on the 6th edge it reaches the controller in the
 switch cycle, and the abort wins). One that completes on the 7th edge or later comes after
-the switch and has no effect. ``PART_STATUS`` shows the error from the 2nd edge after the
-abort write completes.
+the switch and has no effect. ``PART_STATUS`` returns the error to a read whose setup
+phase ends on the 2nd edge after the abort write completes or later (interface note,
+Partition commands).
 
 Fault configuration
 ===================
@@ -423,7 +424,8 @@ newly needed stage-m enables go out first. Labels, the other enables, stage-0 by
 and generations follow together once the fabric reports every box switched. Counting
 rising clock edges from the one that completes the ``FAULT_COMMIT`` write, with no box to
 switch, the first step appears after the 6th edge, the labels after the 14th and
-``CRITERION_FAIL`` after the 16th. A partition command switches ``PART_MASK_ACTIVE`` after
+``CRITERION_FAIL`` after the 16th. The ports see each step one edge later (interface
+note, Ingress). A partition command switches ``PART_MASK_ACTIVE`` after
 the 7th edge from its write on an idle region, and the region's generations restart at 0
 one edge later. With no stage-m box to switch, the command reports done on the 21st edge,
 the edge that samples the fault manager's published pulse. The control unit test
@@ -508,6 +510,12 @@ they reach the register block and the fault manager, so every bit has a source:
    * - 11
      - ejection link overflow
      - the port's receiver
+
+Two reconfigurations also report misroutes on healthy links. A stage-0 bypass that
+changes under traffic drops the heads that were already past stage 1 at a port of that
+box as ejection misroutes (bit 9), and a stage-m box that is cut drops the heads already
+committed to its exchange as injection misroutes (bit 1). Both set interrupt bit 6 and
+count towards ``PORT_FAULT``, and the packets are resent.
 
 ``LINK_EVENT_PORTS_LO`` and ``LINK_EVENT_PORTS_HI``, ``PORT_FAULT_LO`` and
 ``PORT_FAULT_HI`` and interrupt bits 6 and 8 follow these bits, and take the fabric's

@@ -300,7 +300,7 @@ Weaknesses found by the designers, the verifiers and review:
 - Only expiries of a packet's own timer count towards the retry limit, so the fourth
   packet queued to one slow destination is reported only after about four times the
   limit's timeouts. With the retry limit on after reset (4), a consumer that stalls for
-  more than about 4,096 cycles gets packets reported that may still be delivered.
+  more than about 4,096 cycles can see packets reported that are still delivered later.
 - The copy mark of a multicast copy in the unicast space (the top `seq` bit) is defined
   in `uk_ni_tx_pkg` and again as `SeqWidth-1` in `uk_ni_rx`.
 - The top-level test of the stage-m leave (`test_review_fixes.test_cr11_labels_toggled_under_traffic`)
