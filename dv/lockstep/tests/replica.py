@@ -41,6 +41,7 @@ class Replica:
         self.halted = False  # a test may hold the replica back
         self.budget = None  # beats the replica may still start, None for no limit
         self.hold_epoch = None  # program epoch the replica waits in front of
+        self.hold_position = None  # program position (epoch, offset) the replica waits in front of
         self.eager = eager  # first beat in the cycle acknowledge falls
 
     # STREAM
@@ -57,6 +58,8 @@ class Replica:
         if self.state != RUNNING or self.halted or self.budget == 0:
             return None
         if self.hold_epoch is not None and self.position >= (self.hold_epoch, 0):
+            return None
+        if self.hold_position is not None and self.position >= self.hold_position:
             return None
         if self.idle:
             self.idle -= 1

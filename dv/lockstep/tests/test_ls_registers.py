@@ -1,9 +1,13 @@
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 import registers as regs
-from tb import TEST_TIMEOUT_US, Testbench, assert_fault_free, setup
-from uk_ls_model import Fault, Lockstep, Settings
+from ports import PORTS
+from replica import RUNNING
+from tb import (RESTART_TIMEOUT, TEST_TIMEOUT_US, TUSER_WIDTH, Testbench, TestFailure, assert_fault_free, field,
+                setup, unsigned)
+from uk_ls_model import Fault, Lockstep, Program, Record, Settings
+from uk_ls_model.stream import DATA_WIDTH, USER_WIDTH
 from uk_ls_model import faults as kinds
 from uk_ls_model.registers import REGISTERS, RO, RW, RW1C, WO, register_by_name
 from cocotbext.apb import ApbProt
@@ -203,3 +207,203 @@ async def test_ls_reg_access_types_listed(dut):
     assert {register.access for register in REGISTERS} <= {RW, RO, WO, RW1C, "RC"}
     assert register_by_name("IRQ_STATUS").access == RW1C
     await tb.cycles(2)
+
+
+# READMIT AT A MARKER VOTE
+# Command arrival in cycles from the vote of the marker, the cycle after the marker is
+# accepted. The report's cycle (1) comes first. Past +4 the sweep covers the 8-cycle
+# latency bound, so that -4 to +4 around the vote is reached wherever the vote falls.
+READMIT_OFFSETS = (1, 0, 2, -1, 3, -2, 4, -3, -4, 5, 6, 7, 8, 9, 10)
+READMIT_FIRST_EPOCH = 2
+READMIT_STRIDE = 3  # fault epoch, its successor, then the check in front of the next marker
+STATUS_THREE_RUNNING = 1 << 20 | 1 << 12 | 0x7 << 4 | 0x7
+STATUS_ONE_RETIRED = 1 << 20 | 1 << 12 | 0x5 << 4 | 0x5
+STATUS_SETS_AND_STATE = 0x0073_7777
+
+
+class PortLog:
+    """Marker transfers at the ingress and completed COMMAND writes, sampled at each falling edge.
+
+    Cycle n is the cycle after rising edge n. A transfer in cycle n is taken by edge n + 1.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.markers = []  # (cycle, replica, checkpoint)
+        self.commands = []  # cycle of the access phase
+        cocotb.start_soon(self._watch())
+
+    def clear(self):
+        self.markers.clear()
+        self.commands.clear()
+
+    async def _watch(self):
+        tb = self.tb
+        bus = {**PORTS["apb"], **PORTS["apb_optional"]}
+        apb = {name: getattr(tb.dut, bus[name]) for name in ("psel", "penable", "pwrite", "pready", "paddr")}
+        command_address = regs.address("COMMAND")
+        while True:
+            await FallingEdge(tb.dut.clk_i)
+            if tb.in_reset:
+                continue
+            transfers = unsigned(tb.signal("in_tvalid")) & unsigned(tb.signal("in_tready"))
+            user = unsigned(tb.signal("in_tuser"))
+            data = unsigned(tb.signal("in_tdata"))
+            for replica in range(3):
+                if transfers >> replica & 1 and field(user, replica, TUSER_WIDTH) >> USER_WIDTH & 1:
+                    self.markers.append((tb.cycle, replica, field(data, replica, DATA_WIDTH) & 0xFFFF))
+            access = all(unsigned(apb[name]) for name in ("psel", "penable", "pwrite", "pready"))
+            if access and unsigned(apb["paddr"]) == command_address:
+                self.commands.append(tb.cycle)
+
+
+def marker_position(program, epoch):
+    return (epoch, len(program.epoch(epoch)) - 1)
+
+
+def hold_all(tb, position):
+    for replica in tb.replicas:
+        replica.hold_position = position
+
+
+async def wait_held(tb, epoch, limit=5000):
+    """Every replica waits in front of the marker of epoch, and the sink has every beat before it."""
+    position = marker_position(tb.program, epoch)
+    sent = len(tb.program.stream(1, epoch))
+    for _ in range(limit):
+        held = all(replica.beat is None and replica.position >= position and replica.state == RUNNING
+                   for replica in tb.replicas)
+        if held and not any(tb.requests) and len(tb.egress) == sent:
+            await tb.cycles(8)
+            return
+        await RisingEdge(tb.dut.clk_i)
+    raise TestFailure(f"cycle watchdog: not held in front of the marker of epoch {epoch} after {limit} cycles, "
+                      f"positions {[replica.position for replica in tb.replicas]}, egress {len(tb.egress)} of "
+                      f"{sent}; errors {tb.errors[:5]}")
+
+
+async def readmit_near_marker(tb, offset, next_hold):
+    """Readmit replica 1 so that the command reaches the controller offset cycles after the marker vote.
+
+    The replicas wait in front of the marker. Let go at the falling edge of cycle n, they
+    present the marker in cycle n + 1, and a write queued at the falling edge of cycle m is in
+    its access phase in cycle m + 2 and reaches the controller in cycle m + 3.
+    """
+    lead = offset - 1
+    release_step, write_step = max(0, -lead), max(0, lead)
+    write = None
+    await FallingEdge(tb.dut.clk_i)
+    for step in range(max(release_step, write_step) + 1):
+        if step:
+            await FallingEdge(tb.dut.clk_i)
+        if step == write_step:
+            write = cocotb.start_soon(tb.write("COMMAND", 1 << 1))
+        if step == release_step:
+            hold_all(tb, next_hold)
+    await write
+
+
+def readmit_model(tb, fault_epochs, at_fault_commit):
+    """The model with replica 1 readmitted before the marker of each fault epoch, or after it."""
+    model = Lockstep(tb.program, tb.faults, tb.settings)
+    for number, (epoch, early) in enumerate(zip(fault_epochs, at_fault_commit)):
+        if early:
+            for _ in range(100_000):
+                if model.result.counters[("retire", 1)] > number:
+                    break
+                model.step()
+        else:
+            model.run_to_commit(epoch)
+        model.readmit(1)
+    return model.run()
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_ls_reg_readmit_at_marker_vote(dut):
+    # With a retire threshold of 1, replica 1 dissents at offset 0 of a fault epoch and is
+    # retired. The replicas then wait in front of that epoch's marker and are let go with a
+    # readmit placed at one offset of the sweep around the marker's vote. The interface note
+    # leaves the order free there: the replica is resynchronized at that commit or at the
+    # next one. Either way it is healthy, so it must never dissent again, and in front of
+    # the marker two epochs on it must be live and in sync with a score of 0. The model is
+    # run with the commit that each resync request names.
+    fault_epochs = [READMIT_FIRST_EPOCH + READMIT_STRIDE * number for number in range(len(READMIT_OFFSETS))]
+    epochs = fault_epochs[-1] + READMIT_STRIDE + 1
+    program = Program(715, epochs, packets=(2, 3), beats=(8, 12), checkpoint_base=0x66E2)
+    faults = [Fault(1, kinds.CORRUPT_BEAT, epoch=epoch, offset=0, value=1 << 7) for epoch in fault_epochs]
+    settings = Settings(retire_threshold=1, restart_timeout=RESTART_TIMEOUT)
+    tb = Testbench(dut, seed=715, program=program, faults=faults, settings=settings)
+    tb.expected = readmit_model(tb, fault_epochs, [False] * len(fault_epochs))
+    assert tb.expected.live == (True, True, True) and tb.expected.counters[("leave", 1)] == len(fault_epochs)
+
+    def check_command(index, code, epoch, source):
+        kind = tb.command_name(code)
+        tb.command_log.append((tb.cycle, index, kind, epoch, source))
+        number = tb.command_index[index]
+        tb.command_index[index] += 1
+        if index != 1 or kind != "resync" or number >= len(fault_epochs):
+            tb.error(f"replica {index}: unexpected {kind} to checkpoint {epoch:#06x} source {source}")
+            return
+        fault_epoch = fault_epochs[number]
+        allowed = (program.checkpoint(fault_epoch), program.checkpoint(fault_epoch + 1))
+        if epoch not in allowed or source != 0:
+            tb.error(f"replica 1: readmit {number} resynced to checkpoint {epoch:#06x} from {source}, "
+                     f"expected {allowed[0]:#06x} or {allowed[1]:#06x} from 0")
+
+    tb._check_command = check_command
+    hold_all(tb, marker_position(program, fault_epochs[0]))
+    await tb.start()
+    log = PortLog(tb)
+    measured = {}
+
+    for number, (fault_epoch, offset) in enumerate(zip(fault_epochs, READMIT_OFFSETS)):
+        await wait_held(tb, fault_epoch)
+        status = await tb.read("STATUS")
+        if status & STATUS_SETS_AND_STATE != STATUS_ONE_RETIRED:
+            tb.error(f"readmit {number}: STATUS {status:#010x} before the readmit, replica 1 should be retired "
+                     f"by its dissent in epoch {fault_epoch} ({STATUS_ONE_RETIRED:#010x})")
+        log.clear()
+        await readmit_near_marker(tb, offset, marker_position(program, fault_epoch + 2))
+        await wait_held(tb, fault_epoch + 2)
+
+        # placement seen at the ports
+        accepted = [cycle for cycle, replica, checkpoint in log.markers
+                    if replica != 1 and checkpoint == program.checkpoint(fault_epoch)]
+        if len(accepted) != 2 or len(log.commands) != 1:
+            tb.error(f"readmit {number}: marker transfers {accepted} and COMMAND writes {log.commands}")
+        else:
+            measured[number] = log.commands[0] - max(accepted)
+            tb.log.info(f"readmit {number} at checkpoint {program.checkpoint(fault_epoch):#06x}: planned "
+                        f"{offset:+d}, measured {measured[number]:+d} cycles from the marker vote")
+
+        # replica 1 back without a second dissent
+        checkpoint = program.checkpoint(fault_epoch + 1)
+        expected = {
+            "STATUS": STATUS_THREE_RUNNING,
+            "EPOCH": len(program.data_beats(fault_epoch + 2)) << 16 | checkpoint,
+            "SCORE": 0,
+            "DISSENT_RECORD": Record(0, 1, 0, program.checkpoint(fault_epoch - 1)).value(),
+        }
+        for name, value in expected.items():
+            seen = await tb.read(name)
+            if name == "STATUS":
+                seen &= STATUS_SETS_AND_STATE
+            if seen != value:
+                tb.error(f"readmit {number} at {offset:+d}: {name} {seen:#010x} in front of the marker of "
+                         f"checkpoint {program.checkpoint(fault_epoch + 2):#06x}, expected {value:#010x}")
+        last = number == len(fault_epochs) - 1
+        hold_all(tb, None if last else marker_position(program, fault_epochs[number + 1]))
+
+    missing = [offset for offset in range(-4, 5) if offset not in measured.values()]
+    if missing:
+        tb.error(f"readmits measured at {sorted(measured.values())} cycles from the marker vote, none at {missing}")
+    await tb.finish()
+
+    # free order as the resync requests settled it
+    resyncs = [(epoch, source) for _, replica, kind, epoch, source in tb.command_log if replica == 1]
+    early = [epoch == program.checkpoint(fault_epoch) for (epoch, _), fault_epoch in zip(resyncs, fault_epochs)]
+    tb.log.info(f"resynchronized at the fault epoch's own commit: {early}")
+    tb.expected = readmit_model(tb, fault_epochs, early)
+    assert [(command.epoch, command.source) for command in tb.expected.commands] == resyncs
+    assert_fault_free(tb)
+    await tb.check_registers()
