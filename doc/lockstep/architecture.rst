@@ -162,16 +162,19 @@ cycle in c2 for every classified set of heads, with the outcome, the replicas vo
 (``present``), the replicas that left sync with their reason, the offset of the beat in
 its epoch and, for an agreed marker, the checkpoint number. ``targets`` holds, on a
 commit, the members (``recovery_vote_control.member`` as the vote saw it) that are out of
-sync after it. The recovery unit resynchronizes these, less any that the same vote retires.
+sync after it. The recovery unit resynchronizes these, less any retired since, and no
+other replica, because the vote waits for exactly these.
 ``vote_all_sync`` is the in-sync set from flops, updated in the same edge as the event.
 
 The vote classifies in a cycle where ``recovery_vote_control.enable`` and room are high
 and at least one in-sync replica has a head and every one without a head has timed out. The outcome
 table is in the interface note (Voting). After a split or a commit with ``targets`` set
 the vote waits. It leaves the wait in the cycle ``resume`` is high, loading ``sync`` into
-the in-sync set, clearing the offset and starting the restart timer of every replica in
-``restart``, and classifies again from the next cycle. The timers run only while enable
-is high and the vote is not waiting.
+the in-sync set and starting the restart timer of every replica in ``restart``, and
+classifies again from the next cycle. The timers run only while enable is high and the
+vote is not waiting. The offset returns to zero only at an agreed marker and at a
+``rollback`` or ``realign`` pulse, where the write pointer of the buffer returns to the
+commit pointer, so it never restarts within an epoch.
 
 First markers
 -------------
@@ -201,7 +204,8 @@ Recovery to epoch
 the write pointer to the commit pointer, keeps the release count and clears a halt.
 ``realign`` clears the release count and moves both the commit and the write pointer to
 the release pointer, so the released beats of the abandoned epoch still drain and the
-new alignment writes after them. It also returns the vote to its first-marker rule. A
+new alignment writes after them. It also returns the vote to its first-marker rule. Both
+pulses clear the vote's offset. A
 replay compare in flight in the cycle of either pulse is discarded, because the read was
 issued before the pointer moved. The recovery unit raises either
 only while the vote waits or is disabled and after the last beat the vote sent has
@@ -271,7 +275,8 @@ c3 of the beat) and drives its outputs from the next edge.
   with the committed checkpoint and a source, runs the same ingress sequence on them and
   leaves the in-sync replicas in run, where back-pressure holds them. When every target
   has completed or been retired, it pulses ``resume`` with the in-sync set and the
-  completed targets, and ``restart`` set to those targets.
+  completed targets, and ``restart`` set to those targets. A target retired before the
+  commit has no request, and when none is left the resume follows one cycle later.
 - Leaving sync. On a vote event with ``leave`` set it sets those replicas' ingress to
   discard. The vote has already dropped them from its in-sync set.
 - Stop. Enable falls, every ingress goes to hold, and no request is raised. A restart
@@ -318,7 +323,7 @@ port                         dir type                               meaning     
 ``vote_ingress_seek_o``      out ``[NumReplicas-1:0]``              marker heads dropped as older, seek again    c1
 ``epoch_vote_room_i``        in  logic                              the buffer can take a beat                   flop
 ``recovery_vote_control_i``  in  ``uk_ls_vote_control_t``           enable, single, members, resume              flop
-``recovery_epoch_command_i`` in  ``uk_ls_epoch_command_t``          realign, back to the first-marker rule       pulse
+``recovery_epoch_command_i`` in  ``uk_ls_epoch_command_t``          rollback and realign, offset to zero         pulse
 ``vote_epoch_beat_o``        out ``uk_ls_vote_beat_t``              agreed beat or marker                        c2
 ``vote_all_event_o``         out ``uk_ls_vote_event_t``             outcome of each vote                         c2
 ``vote_all_sync_o``          out ``[NumReplicas-1:0]``              in-sync set                                  flop

@@ -235,8 +235,10 @@ the target. Between the two attempts request is low for at least one cycle.
 Resync
 ======
 
-After a commit, every member out of sync is resynchronized before any beat of the next
-epoch is voted. Members are the live replicas and the readmitted ones (Readmit). A resync
+After a commit, every member that was out of sync when its marker was voted is
+resynchronized before any beat of the next epoch is voted. Members are the live replicas
+and the readmitted ones (Readmit). A member retired since that vote is left out, and
+when none is left, voting resumes without a handshake. A resync
 requests only its target, with the checkpoint just committed and the lowest-numbered
 in-sync replica as the source. Several targets are resynchronized together. The in-sync
 replicas are held at the epoch boundary by back-pressure meanwhile, so their timers do not

@@ -310,3 +310,5 @@ What the model leaves out
   architecture note states. It has no egress, RAM errors, epoch limit or room, and no
   handshake, and its diverged beat is one that two replicas agreed on.
 * The epoch register width. Epochs are positions in a stream of two epochs.
+* A readmit between the vote of a marker and its commit. In the model the two are one
+  step, and the block resynchronizes such a replica at the next commit.

@@ -170,7 +170,7 @@ package uk_ls_pkg;
     logic                   enable;   // the vote may classify heads and run its timers
     logic                   single;   // one member, single-replica operation allowed
     logic [NumReplicas-1:0] member;   // live and readmitted replicas
-    logic                   resume;   // pulse: leave the wait, load sync, offset to 0
+    logic                   resume;   // pulse: leave the wait, load sync
     logic [NumReplicas-1:0] sync;     // in-sync set taken with resume
     logic [NumReplicas-1:0] restart;  // taken with resume: first beat under restart timeout
   } uk_ls_vote_control_t;

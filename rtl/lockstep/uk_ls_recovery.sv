@@ -140,6 +140,7 @@ module uk_ls_recovery
     logic                          do_realign;
     logic                          do_stop;
     logic                          do_resume;
+    logic                          do_resync;
     uk_ls_stop_e                   stop_reason;
     logic        [NumReplicas-1:0] others;
 
@@ -173,6 +174,7 @@ module uk_ls_recovery
     do_realign = 1'b0;
     do_stop = 1'b0;
     do_resume = 1'b0;
+    do_resync = 1'b0;
     stop_reason = STOP_NONE;
     in_sync = '0;
     others = '0;
@@ -212,7 +214,11 @@ module uk_ls_recovery
           score_d[r] = score_q[r] - ScoreWidth'(1'b1);
         end
       end
-      request_resync = (targets_q & live_q & ~retire) | pending_d;
+      // Only the members that the vote saw out of sync at the marker are resynced, because
+      // the vote waits for exactly these. A readmit that arrived later waits for the next
+      // commit, and a target retired since then leaves a resync with nobody to request.
+      request_resync = targets_q & (live_q | pending_q) & ~retire;
+      do_resync = targets_q != '0;
       if (state_q == STATE_ALIGN) state_d = STATE_RUN;
     end
 
@@ -357,6 +363,7 @@ module uk_ls_recovery
         if (state_q == STATE_ROLLBACK && pending_d != '0 && live_d != '0) begin
           // Readmitted replicas follow the rollback, from a restored source
           request_resync = pending_d;
+          do_resync = 1'b1;
         end else begin
           do_resume = 1'b1;
           state_d   = STATE_RUN;
@@ -394,7 +401,7 @@ module uk_ls_recovery
     end
 
     // Start of resyncs
-    if (request_resync != '0 && !do_stop && !do_rollback) begin
+    if (do_resync && !do_stop && !do_rollback) begin
       in_sync = live_d & ~left_d & ~request_resync;
       if (state_q != STATE_ROLLBACK) done_d = '0;
       state_d   = STATE_RESYNC;

@@ -18,10 +18,7 @@ module uk_ls_vote
     // EPOCH AND RECOVERY
     input  logic                                   epoch_vote_room_i,
     input  uk_ls_vote_control_t                    recovery_vote_control_i,
-    // Only the realign pulse is used here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  uk_ls_epoch_command_t                   recovery_epoch_command_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output uk_ls_vote_beat_t                       vote_epoch_beat_o,
     output uk_ls_vote_event_t                      vote_all_event_o,
     output logic                 [NumReplicas-1:0] vote_all_sync_o
@@ -36,7 +33,7 @@ module uk_ls_vote
   logic [NumReplicas-1:0][TimerWidth-1:0] timer_q;
   logic waiting_q;  // after a split or a commit with targets
   logic synchronized_q;  // a marker agreed since alignment
-  logic [OffsetWidth-1:0] offset_q;
+  logic [OffsetWidth-1:0] offset_q;  // beats of the epoch, as the write count of the buffer
 
   uk_ls_vote_control_t control;
   uk_ls_head_t [NumReplicas-1:0] head;
@@ -258,21 +255,28 @@ module uk_ls_vote
     if (!rst_ni) begin
       sync_q    <= '1;
       waiting_q <= 1'b0;
-      offset_q  <= '0;
     end else if (control.resume) begin
       sync_q    <= control.sync;
       waiting_q <= 1'b0;
-      offset_q  <= '0;
     end else begin
       sync_q <= sync_next;
       if (classified) begin
         waiting_q <= split || (commit && (control.member & ~sync_next) != '0);
-        if (commit) begin
-          offset_q <= '0;
-        end else if (write_beat) begin
-          offset_q <= offset_q + 1'b1;
-        end
       end
+    end
+  end
+
+  // OFFSET
+  // The offset restarts only where the buffer's write pointer returns to the commit pointer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+    end else if (recovery_epoch_command_i.rollback || recovery_epoch_command_i.realign) begin
+      offset_q <= '0;
+    end else if (classified && commit) begin
+      offset_q <= '0;
+    end else if (classified && write_beat) begin
+      offset_q <= offset_q + 1'b1;
     end
   end
 

@@ -4,20 +4,21 @@ module uk_ls_vote_chk
 // A checker reads only the fields that it checks.
 /* verilator lint_off UNUSEDSIGNAL */
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input uk_ls_cfg_t                            csr_all_cfg_i,
-    input uk_ls_head_t         [NumReplicas-1:0] ingress_vote_head_i,
-    input logic                [NumReplicas-1:0] vote_ingress_pop_o,
-    input logic                [NumReplicas-1:0] vote_ingress_seek_o,
-    input logic                                  epoch_vote_room_i,
-    input uk_ls_vote_control_t                   recovery_vote_control_i,
-    input uk_ls_vote_beat_t                      vote_epoch_beat_o,
-    input uk_ls_vote_event_t                     vote_all_event_o,
-    input logic                [NumReplicas-1:0] vote_all_sync_o,
-    input logic                [NumReplicas-1:0] in_sync,
-    input logic                                  waiting_q,
-    input logic                [OffsetWidth-1:0] offset_q
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input uk_ls_cfg_t                             csr_all_cfg_i,
+    input uk_ls_head_t          [NumReplicas-1:0] ingress_vote_head_i,
+    input logic                 [NumReplicas-1:0] vote_ingress_pop_o,
+    input logic                 [NumReplicas-1:0] vote_ingress_seek_o,
+    input logic                                   epoch_vote_room_i,
+    input uk_ls_vote_control_t                    recovery_vote_control_i,
+    input uk_ls_epoch_command_t                   recovery_epoch_command_i,
+    input uk_ls_vote_beat_t                       vote_epoch_beat_o,
+    input uk_ls_vote_event_t                      vote_all_event_o,
+    input logic                 [NumReplicas-1:0] vote_all_sync_o,
+    input logic                 [NumReplicas-1:0] in_sync,
+    input logic                                   waiting_q,
+    input logic                 [OffsetWidth-1:0] offset_q
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -65,6 +66,26 @@ module uk_ls_vote_chk
   assign pops_allowed = vote_ingress_pop_o == '0 || (epoch_vote_room_i &&
       recovery_vote_control_i.enable && !waiting_q && !recovery_vote_control_i.resume);
 
+  // OFFSET WITHIN THE EPOCH
+  // The offset steps by one per written beat and restarts only at an agreed marker, a
+  // rollback or an alignment, whose pulse reaches the vote one cycle before its effect.
+  logic [OffsetWidth-1:0] offset_before_q;
+  logic                   restored_q;
+  logic                   epoch_boundary;
+  logic                   offset_steps;
+  logic                   offset_restarts;
+
+  always_ff @(posedge clk_i) begin
+    offset_before_q <= offset_q;
+    restored_q <= recovery_epoch_command_i.rollback || recovery_epoch_command_i.realign;
+  end
+
+  assign epoch_boundary = restored_q || (vote_all_event_o.valid && vote_all_event_o.marker &&
+      vote_all_event_o.outcome inside {OUTCOME_AGREED, OUTCOME_AGREED_DISSENT, OUTCOME_SINGLE});
+  assign offset_steps = offset_q == offset_before_q || offset_q == offset_before_q + 1'b1 ||
+      (offset_q == '0 && epoch_boundary);
+  assign offset_restarts = !epoch_boundary || offset_q == '0;
+
 `ifdef FORMAL
   // PROOF FORM
   logic past_valid_q;
@@ -83,6 +104,8 @@ module uk_ls_vote_chk
       assert (pops_in_sync);
       assert (pops_allowed);
       assert (offset_q <= OffsetWidth'(MaxEpochBeats));
+      assert (offset_steps);
+      assert (offset_restarts);
     end
   end
 `else
@@ -126,6 +149,10 @@ module uk_ls_vote_chk
   assert property (vote_all_event_o.valid |-> (vote_all_event_o.leave & vote_all_sync_o) == '0);
   a_offset_bound :
   assert property (offset_q <= OffsetWidth'(MaxEpochBeats));
+  a_offset_steps :
+  assert property (offset_steps);
+  a_offset_restarts_at_boundary :
+  assert property (offset_restarts);
   a_limit_respected :
   assert property (vote_epoch_beat_o.valid && !vote_epoch_beat_o.marker |->
       vote_all_event_o.offset < $past(
