@@ -280,7 +280,9 @@ c3 of the beat) and drives its outputs from the next edge.
 - Leaving sync. On a vote event with ``leave`` set it sets those replicas' ingress to
   discard. The vote has already dropped them from its in-sync set.
 - Stop. Enable falls, every ingress goes to hold, and no request is raised. A restart
-  leaves through the rollback sequence.
+  leaves through the rollback sequence, or, before the first commit of an alignment or
+  with no live replica, through a ``realign`` pulse with the readmitted replicas made
+  live. When that leaves too few live replicas, the controller stops again at once.
 
 The rollback and resync sequences are the ones checked in the protocol model of the
 protocol note. Where the two notes differ, the interface note decides.

@@ -281,7 +281,9 @@ allowed. The number of live replicas is checked only then and at a retire, never
 the rollback and the resync of a restart (LS-4). A restart before the first commit, or with no live replica, aligns again instead
 (Alignment) with every live and pending replica live. Without a live replica the released
 part of the interrupted epoch has no reference left, so its release count is cleared and
-the egress stream goes on from the first commit of the new alignment.
+the egress stream goes on from the first commit of the new alignment. An alignment that
+leaves fewer than two live replicas, and single-replica operation not allowed, stops
+the controller again at once.
 
 A write that sets bit 8 outside the stopped state is refused with ``PSLVERR`` and has no
 effect, its readmit bits included. A write that readmits and restarts readmits first, so

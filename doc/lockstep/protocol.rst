@@ -144,8 +144,8 @@ in-sync set of live replicas and the skew-timeout flags:
 First commit
 ============
 
-After reset every ingress aligns on its first marker. A restart before any commit does the
-same, which the model leaves out.
+After reset every ingress aligns on its first marker. A restart before any commit, or with
+no live replica, does the same, which the model leaves out.
 
 * Markers carry the replica's epoch number, and the voter compares it as part of the
   marker (fix, LS-2). Before the first commit a vote that does not agree, where two head

@@ -107,6 +107,11 @@ module uk_ls_recovery
     return found;
   endfunction
 
+  function automatic logic too_few(input logic [NumReplicas-1:0] live, input logic single);
+    return count_ones(live) < SetCountWidth'(2) &&
+        !(single && count_ones(live) == SetCountWidth'(1));
+  endfunction
+
   function automatic logic [NumReplicas-1:0] one_hot(input logic [ReplicaWidth-1:0] index);
     logic [NumReplicas-1:0] set;
     set = '0;
@@ -141,6 +146,7 @@ module uk_ls_recovery
     logic                          do_stop;
     logic                          do_resume;
     logic                          do_resync;
+    logic                          restop;
     uk_ls_stop_e                   stop_reason;
     logic        [NumReplicas-1:0] others;
 
@@ -175,6 +181,7 @@ module uk_ls_recovery
     do_stop = 1'b0;
     do_resume = 1'b0;
     do_resync = 1'b0;
+    restop = 1'b0;
     stop_reason = STOP_NONE;
     in_sync = '0;
     others = '0;
@@ -245,15 +252,17 @@ module uk_ls_recovery
     end
 
     // Restart
-    if (csr_recovery_command_i.restart && state_q == STATE_STOP && handshakes_idle &&
-        live_q != '0) begin
+    // With no live replica there is nothing to roll back and no source for a resync, so the
+    // readmitted replicas align again, and too few of them stop the controller once more.
+    if (csr_recovery_command_i.restart && state_q == STATE_STOP && handshakes_idle) begin
       rollbacks_d = '0;
-      if (committed_q) begin
+      if (committed_q && live_q != '0) begin
         do_rollback = 1'b1;
       end else begin
         do_realign = 1'b1;
         live_d = live_q | pending_d;
         pending_d = '0;
+        restop = too_few(live_d, single_allowed);
       end
     end
 
@@ -330,11 +339,7 @@ module uk_ls_recovery
         request_resync[r] = 1'b0;
       end
     end
-    if (retire != '0 && state_q != STATE_STOP && !do_stop && count_ones(
-            live_d
-        ) < SetCountWidth'(2) && !(single_allowed && count_ones(
-            live_d
-        ) == SetCountWidth'(1))) begin
+    if (retire != '0 && state_q != STATE_STOP && !do_stop && too_few(live_d, single_allowed)) begin
       do_stop = 1'b1;
       stop_reason = STOP_TOO_FEW;
     end
@@ -367,11 +372,7 @@ module uk_ls_recovery
         end else begin
           do_resume = 1'b1;
           state_d   = STATE_RUN;
-          if (count_ones(
-                  live_d
-              ) < SetCountWidth'(2) && !(single_allowed && count_ones(
-                  live_d
-              ) == SetCountWidth'(1))) begin
+          if (too_few(live_d, single_allowed)) begin
             do_stop = 1'b1;
             stop_reason = STOP_TOO_FEW;
           end
@@ -390,14 +391,19 @@ module uk_ls_recovery
       end
     end
 
-    // Alignment again before the first commit
+    // Alignment again
     if (do_realign && !do_stop) begin
       state_d = STATE_ALIGN;
+      committed_d = 1'b0;
       epoch_command_d.realign = 1'b1;
       event_d.realign = 1'b1;
       realign = 1'b1;
       left_d = '0;
       do_resume = 1'b1;
+    end
+    if (restop) begin
+      do_stop = 1'b1;
+      stop_reason = STOP_TOO_FEW;
     end
 
     // Start of resyncs
@@ -442,11 +448,12 @@ module uk_ls_recovery
     end
 
     // Stop
-    if (do_stop && state_q != STATE_STOP) begin
+    if (do_stop && (state_q != STATE_STOP || restop)) begin
       state_d = STATE_STOP;
       stop_d = stop_reason;
       event_d.stop = 1'b1;
-      do_resume = 1'b0;
+      // A restart that stops again still gives the vote the in-sync set of its alignment
+      do_resume = restop;
       for (int unsigned r = 0; r < NumReplicas; r++) begin
         if (handshake_d[r] == HANDSHAKE_REQUEST) begin
           handshake_d[r] = HANDSHAKE_WAIT;

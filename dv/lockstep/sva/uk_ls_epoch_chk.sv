@@ -137,6 +137,9 @@ module uk_ls_epoch_chk
       write_ptr_q == commit_ptr_q && $stable(
       release_count_q
   ) && !halted_q);
+  a_realign_clears_count :
+  assert property (recovery_epoch_command_i.realign |=> write_ptr_q == commit_ptr_q &&
+      release_count_q == '0 && !halted_q);
 `endif
 
 endmodule

@@ -1,19 +1,24 @@
-// Assertions for the recovery: resyncs at the epoch boundary and the vote's wait.
+// Assertions for the recovery: resyncs at the epoch boundary, the vote's wait and restarts.
 module uk_ls_recovery_chk
   import uk_ls_pkg::*;
 // A checker reads only the fields that it checks.
 /* verilator lint_off UNUSEDSIGNAL */
 (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input uk_ls_vote_event_t                      vote_all_event_i,
-    input uk_ls_epoch_event_t                     epoch_all_event_i,
-    input uk_ls_vote_control_t                    recovery_vote_control_o,
-    input uk_ls_epoch_command_t                   recovery_epoch_command_o,
-    input logic                 [NumReplicas-1:0] ls_replica_request_o,
-    input logic                 [NumReplicas-1:0] ls_replica_command_o,
-    input uk_ls_state_e                           state_q,
-    input logic                 [NumReplicas-1:0] targets_q
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input uk_ls_command_t                          csr_recovery_command_i,
+    input uk_ls_vote_event_t                       vote_all_event_i,
+    input uk_ls_epoch_event_t                      epoch_all_event_i,
+    input uk_ls_vote_control_t                     recovery_vote_control_o,
+    input uk_ls_epoch_command_t                    recovery_epoch_command_o,
+    input uk_ls_recovery_event_t                   recovery_csr_event_o,
+    input logic                  [NumReplicas-1:0] ls_replica_request_o,
+    input logic                  [NumReplicas-1:0] ls_replica_command_o,
+    input uk_ls_state_e                            state_q,
+    input logic                  [NumReplicas-1:0] live_q,
+    input logic                  [NumReplicas-1:0] pending_q,
+    input logic                  [NumReplicas-1:0] targets_q,
+    input logic                                    handshakes_idle
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -35,11 +40,13 @@ module uk_ls_recovery_chk
   logic [NumReplicas-1:0] request_before_q;
   logic [NumReplicas-1:0] resync_rise;
   logic [NumReplicas-1:0] resync_open_q;  // from the rise of a resync until the vote resumes
+  logic                   restart_taken;
 
   assign agreed_marker = vote_all_event_i.valid && vote_all_event_i.marker &&
       vote_all_event_i.outcome inside {OUTCOME_AGREED, OUTCOME_AGREED_DISSENT, OUTCOME_SINGLE};
   assign beat_voted = vote_all_event_i.valid && !agreed_marker;
   assign resync_rise = ls_replica_request_o & ls_replica_command_o & ~request_before_q;
+  assign restart_taken = csr_recovery_command_i.restart && state_q == STATE_STOP && handshakes_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,6 +82,15 @@ module uk_ls_recovery_chk
   a_commit_targets_taken :
   assert property (epoch_all_event_i.commit && targets_q != '0 && state_q != STATE_STOP |=>
       state_q inside {STATE_RESYNC, STATE_STOP});
+
+  // RESTART
+  a_restart_taken :
+  assert property (restart_taken |=> recovery_csr_event_o.rollback || recovery_csr_event_o.realign);
+  a_restart_without_live_aligns :
+  assert property (restart_taken && live_q == '0 |=> recovery_epoch_command_o.realign &&
+      pending_q == '0 && live_q == $past(
+      pending_q | csr_recovery_command_i.readmit
+  ));
 
 endmodule
 
