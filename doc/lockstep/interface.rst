@@ -235,8 +235,10 @@ the target. Between the two attempts request is low for at least one cycle.
 Resync
 ======
 
-After a commit, every member out of sync is resynchronized before any beat of the next
-epoch is voted. Members are the live replicas and the readmitted ones (Readmit). A resync
+After a commit, every member that was out of sync when its marker was voted is
+resynchronized before any beat of the next epoch is voted. Members are the live replicas
+and the readmitted ones (Readmit). A member retired since that vote is left out, and
+when none is left, voting resumes without a handshake. A resync
 requests only its target, with the checkpoint just committed and the lowest-numbered
 in-sync replica as the source. Several targets are resynchronized together. The in-sync
 replicas are held at the epoch boundary by back-pressure meanwhile, so their timers do not
@@ -279,7 +281,9 @@ allowed. The number of live replicas is checked only then and at a retire, never
 the rollback and the resync of a restart (LS-4). A restart before the first commit, or with no live replica, aligns again instead
 (Alignment) with every live and pending replica live. Without a live replica the released
 part of the interrupted epoch has no reference left, so its release count is cleared and
-the egress stream goes on from the first commit of the new alignment.
+the egress stream goes on from the first commit of the new alignment. An alignment that
+leaves fewer than two live replicas, and single-replica operation not allowed, stops
+the controller again at once.
 
 A write that sets bit 8 outside the stopped state is refused with ``PSLVERR`` and has no
 effect, its readmit bits included. A write that readmits and restarts readmits first, so

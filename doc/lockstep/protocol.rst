@@ -144,8 +144,8 @@ in-sync set of live replicas and the skew-timeout flags:
 First commit
 ============
 
-After reset every ingress aligns on its first marker. A restart before any commit does the
-same, which the model leaves out.
+After reset every ingress aligns on its first marker. A restart before any commit, or with
+no live replica, does the same, which the model leaves out.
 
 * Markers carry the replica's epoch number, and the voter compares it as part of the
   marker (fix, LS-2). Before the first commit a vote that does not agree, where two head
@@ -310,3 +310,5 @@ What the model leaves out
   architecture note states. It has no egress, RAM errors, epoch limit or room, and no
   handshake, and its diverged beat is one that two replicas agreed on.
 * The epoch register width. Epochs are positions in a stream of two epochs.
+* A readmit between the vote of a marker and its commit. In the model the two are one
+  step, and the block resynchronizes such a replica at the next commit.
