@@ -251,8 +251,14 @@ so the box stays a separate Verilator block. It asserts the following.
   acknowledgment VC is held only with the data VC, and a previous-generation head is seen
   on ``fabric_fault_stale_o`` within the lag above.
 
-A test that forces flits or credits away clears
-``u_fabric.u_fabric_chk.credit_check_enable`` for that time.
+A test that forces the flit or response of tap (i, j) sets
+``u_fabric.u_fabric_chk.forced_flit[i][j]`` or ``forced_rsp[i][j]`` from the first forced
+cycle until the release. The checker skips the credit checks of that link from then until
+its credits are home, and those of the injection or ejection link instead where the tap
+carries it behind a bypassed stage-m or stage-0 box. ``link_unsettled`` and
+``inject_unsettled`` show the links that are no longer forced and still wait.
+``credit_check_enable`` turns every credit check off until the next reset, and only the
+fabric smoke test clears it, where its own transmitter sends beyond its credits.
 
 Smoke test
 ==========

@@ -50,8 +50,14 @@ one function of its inputs, so ``UNOPTFLAT`` is waived for this build.
 * Random tests use fixed seeds. ``UK_TEST_SCALE`` scales the traffic, and CI runs at 1.0.
 
 Faults are injected by forcing the fabric's link taps (Fabric, Fault injection), and the
-product has no fault-injection switch. A test that injects a worm clears the fabric
-checker's ``credit_check_enable``.
+product has no fault-injection switch. A test that forces a link's flit or response marks
+that link in the fabric checker from the first forced cycle until the release. The checker
+then leaves out the credit checks of that link alone until its credits are home, which
+after a lost flit or credit takes the watchdog or a resync. Behind a bypassed stage-m or
+stage-0 box the tap carries the injection or ejection link, so that link is the one left
+out. Every other link stays checked, and a reset ends the exemption of every link that
+is no longer forced. A drain also waits until every such link has its credits home, and
+its cycle watchdog fails the test if one never does.
 
 ``make test`` calls ``dv/run_tests.py``, which builds once and runs the test modules side
 by side on that build, beside the unit benches (``UK_BUILD_JOBS``, ``UK_TEST_JOBS``). A
@@ -206,8 +212,9 @@ Not covered yet
 * A misrouted head forced on a link, and a dead box found by the watchdog.
 * The multicast token across a merge, ``STATUS_COUNT`` saturation, and two stages
   reporting firewall events in one cycle.
-* Credit conservation while a test forces links, because the fabric checker's check is
-  held off then.
+* Credit conservation on a link while a test forces it and until its credits are home
+  again. The port counter of an injection link is hidden, so its check resumes at the
+  first empty link and cannot see a count that the force left short.
 
 Mutants
 =======
@@ -490,9 +497,9 @@ Limits of the harnesses
 * In simulation ``uk_box_watch_chk`` picks its watched headers only while the box is
   empty. Its cover counts were not measured.
 * The fabric checker in simulation checks conservation only between two boxes and skips
-  a link after a parity, overflow or watchdog event until its credits are home. The
-  watched pair and the watched heads of ``heads`` have no simulation form, because
-  simulated data words and headers are not unique.
+  a link after a parity, overflow or watchdog event, or from a test's force on it, until
+  its credits are home. The watched pair and the watched heads of ``heads`` have no
+  simulation form, because simulated data words and headers are not unique.
 
 .. csv-table:: Deliberate test bugs in copies of the RTL against ``make formal`` tasks
    :header: test bug, task, result

@@ -65,9 +65,46 @@ module uk_fabric_chk
   end
   /* verilator lint_on PROCASSINIT */
 
-  // Fault-injection tests clear this, because a flit or credit forced away on a link
-  // breaks conservation until the watchdog reloads the counter.
+  // Clearing this stops every credit check until the next reset. Only a bench whose own
+  // transmitter sends beyond its credits on purpose clears it, and a forced link is exempt
+  // on its own below instead.
+  /* verilator lint_off PROCASSINIT */
   bit credit_check_enable  /* verilator public_flat_rw */ = 1'b1;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) credit_check_enable <= 1'b1;
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  // FORCED LINKS
+  // A test sets the bit of tap g_tap[level].g_link[link] from the first cycle it forces
+  // that link's flit or response until it releases the force. The link's own credit checks
+  // are off from then until its credits are home, which after a lost flit or credit takes
+  // the watchdog or a resync. Every other link stays checked. Row 0 of the exemptions is
+  // the ejection link, rows 1 to m the box-to-box links.
+  bit   [    StageM:0][NumPorts-1:0] forced_flit  /* verilator public_flat_rw */ = '0;
+  bit   [    StageM:0][NumPorts-1:0] forced_rsp  /* verilator public_flat_rw */ = '0;
+  logic [    StageM:0][NumPorts-1:0] link_forced;
+  logic [    StageM:0][NumPorts-1:0] link_exempt;
+  logic [NumPorts-1:0]               inject_exempt;
+  logic [NumBoxes-1:0]               stagem_in_path_last_q;
+  logic [NumBoxes-1:0]               stage0_in_path_last_q;
+
+  // Exemptions still open on a live link that nobody forces, read by the drain check
+  logic [    StageM:0][NumPorts-1:0] link_unsettled  /* verilator public_flat_rd */;
+  logic [NumPorts-1:0]               inject_unsettled  /* verilator public_flat_rd */;
+
+  assign link_forced = forced_flit | forced_rsp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stagem_in_path_last_q <= '0;
+      stage0_in_path_last_q <= '0;
+    end else begin
+      stagem_in_path_last_q <= stagem_in_path;
+      stage0_in_path_last_q <= stage0_in_path;
+    end
+  end
 
   function automatic int unsigned depth_of(input int unsigned vc);
     return (vc == VcData) ? DataFifoDepth : AckFifoDepth;
@@ -113,6 +150,30 @@ module uk_fabric_chk
       assign event_seen = box_in_parity_error[level-1][label] ||
           box_overflow[level-1][RecvBox][RecvSide] || box_out_watchdog[level][label];
 
+      // Forced link exemption
+      logic home;
+      logic exempt_q;
+
+      assign home = (box_out_credit[level][label] ==
+                     {CreditWidth'(AckFifoDepth), CreditWidth'(DataFifoDepth)}) &&
+          (box_in_count[level-1][label] == '0) && !link_flit[level][label].valid &&
+          !box_in_flit[level-1][label].valid && (box_in_rsp[level-1][label].credit == '0) &&
+          (box_out_rsp[level][label].credit == '0);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          exempt_q <= 1'b0;
+        end else if (link_forced[level][label]) begin
+          exempt_q <= 1'b1;
+        end else if (home) begin
+          exempt_q <= 1'b0;
+        end
+      end
+
+      assign link_exempt[level][label] = link_forced[level][label] || exempt_q;
+      assign link_unsettled[level][label] = exempt_q && !link_forced[level][label] && connected &&
+          !box_in_dead[level-1][label] && !box_out_dead[level][label];
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           tainted_q <= 1'b0;
@@ -148,7 +209,7 @@ module uk_fabric_chk
         assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
             (connected && !tainted_q && !event_seen && !dead_q && !resync_q &&
              !box_in_dead[level-1][label] && !box_out_dead[level][label] &&
-             !box_out_resync[level][label]) |-> (total == Depth))
+             !box_out_resync[level][label] && !link_exempt[level][label]) |-> (total == Depth))
         else
           $error(
               "credit conservation broken on level %0d link %0d vc %0d: %0d",
@@ -166,6 +227,35 @@ module uk_fabric_chk
   // the flits sent and plus the credits seen since the last resync.
   for (genvar port = 0; port < NumPorts; port++) begin : g_inject
     localparam int unsigned Box = port / 2;
+    logic forced_now;
+    logic home;
+    logic exempt_q;
+
+    // The level-m tap carries the injection link while the stage-m box is out of the
+    // path. The cycle of a switch counts as out, because the tap changes meaning then.
+    assign forced_now = link_forced[StageM][port] &&
+        !(stagem_in_path[Box] && stagem_in_path_last_q[Box]);
+    assign home = !tx_fabric_flit_i[port].valid && (fabric_tx_rsp_o[port].credit == '0) &&
+        (stagem_in_path[Box] ?
+         ((box_in_count[StageM][port] == '0) && !box_in_flit[StageM][port].valid &&
+          (box_in_rsp[StageM][port].credit == '0)) :
+         ((box_in_count[StageM-1][port] == '0) && !link_flit[StageM][port].valid &&
+          !box_in_flit[StageM-1][port].valid && (box_in_rsp[StageM-1][port].credit == '0)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        exempt_q <= 1'b0;
+      end else if (forced_now) begin
+        exempt_q <= 1'b1;
+      end else if (home) begin
+        exempt_q <= 1'b0;
+      end
+    end
+
+    assign inject_exempt[port] = forced_now || exempt_q;
+    assign inject_unsettled[port] = exempt_q && !forced_now && stagem_connect[Box] &&
+        (stagem_in_path[Box] || !box_in_dead[StageM-1][port]);
+
     for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
       int   outstanding_q;
       int   held;
@@ -201,7 +291,7 @@ module uk_fabric_chk
           end else if (clean) begin
             tainted_q <= 1'b0;
           end
-          if (fabric_tx_resync_o[port] || (tainted_q && clean)) begin
+          if (fabric_tx_resync_o[port] || ((tainted_q || inject_exempt[port]) && clean)) begin
             outstanding_q <= 0;
           end else begin
             outstanding_q <= outstanding_q + int'(flit_on(tx_fabric_flit_i[port], vc)) -
@@ -226,7 +316,8 @@ module uk_fabric_chk
 
       a_inject_depth :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
-          !fabric_tx_resync_o[port] |-> (outstanding_q + int'(sending) <= Depth))
+          (!fabric_tx_resync_o[port] && !inject_exempt[port]) |->
+          (outstanding_q + int'(sending) <= Depth))
       else $error("injection link %0d vc %0d sends beyond its credits", port, vc);
 
       // A level-m mark that falls behind a bypassed box puts the port in resync only from
@@ -234,7 +325,7 @@ module uk_fabric_chk
       a_inject_conserve :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
           (stagem_connect[Box] && !fabric_tx_resync_o[port] && !resync_q && !tainted_q &&
-           !event_seen &&
+           !event_seen && !inject_exempt[port] &&
            (stagem_in_path[Box] || (!box_in_dead[StageM-1][port] && !direct_dead_q))) |->
           (outstanding_q == held))
       else
@@ -245,7 +336,8 @@ module uk_fabric_chk
       // Release from resync finds the receiver empty, so the full counter is true.
       a_inject_release :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
-          (resync_q && !fabric_tx_resync_o[port] && stagem_connect[Box]) |-> (held == 0))
+          (resync_q && !fabric_tx_resync_o[port] && stagem_connect[Box] && !inject_exempt[port]) |->
+          (held == 0))
       else $error("injection link %0d released from resync with %0d held", port, held);
     end
   end
@@ -254,6 +346,35 @@ module uk_fabric_chk
   // The port's FIFO is hidden, so a sender with every credit home must see it empty.
   for (genvar port = 0; port < NumPorts; port++) begin : g_eject
     localparam int unsigned Box = port / 2;
+    logic forced_now;
+    logic home;
+    logic exempt_q;
+    uk_link_rsp_t sender_rsp;
+    logic [NumVcs-1:0][CreditWidth-1:0] sender_credit;
+
+    // Behind a bypassed stage-0 box the level-1 tap feeds the ejection link.
+    assign forced_now = link_forced[0][port] ||
+        (link_forced[1][port] && !(stage0_in_path[Box] && stage0_in_path_last_q[Box]));
+    assign sender_rsp = stage0_in_path[Box] ? box_out_rsp[0][port] : box_out_rsp[1][port];
+    assign sender_credit = stage0_in_path[Box] ? box_out_credit[0][port] : box_out_credit[1][port];
+    assign home = (sender_credit == {CreditWidth'(AckFifoDepth), CreditWidth'(DataFifoDepth)}) &&
+        (sender_rsp.credit == '0) && (rx_fabric_rsp_i[port].empty == '1) &&
+        (rx_fabric_rsp_i[port].credit == '0) && !link_flit[0][port].valid &&
+        (stage0_in_path[Box] || !link_flit[1][port].valid);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        exempt_q <= 1'b0;
+      end else if (forced_now) begin
+        exempt_q <= 1'b1;
+      end else if (home) begin
+        exempt_q <= 1'b0;
+      end
+    end
+
+    assign link_exempt[0][port] = forced_now || exempt_q;
+    assign link_unsettled[0][port] = exempt_q && !forced_now && stage0_connect[Box];
+
     for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
       logic sender_home;
       logic resync_past_q;
@@ -272,7 +393,8 @@ module uk_fabric_chk
       a_eject_home :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
           (stage0_connect[Box] && sender_home && !box_out_resync[0][port] &&
-           !box_out_resync[1][port] && !resync_past_q) |-> rx_fabric_rsp_i[port].empty[vc])
+           !box_out_resync[1][port] && !resync_past_q && !link_exempt[0][port]) |->
+          rx_fabric_rsp_i[port].empty[vc])
       else $error("ejection link %0d vc %0d: credits home while the port holds flits", port, vc);
     end
   end

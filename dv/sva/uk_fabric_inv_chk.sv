@@ -10,7 +10,8 @@ module uk_fabric_inv_chk
     input logic rst_ni,
     input logic [LogPorts:0][NumBoxes-1:0] part_fabric_forced_i,
     input logic [LogPorts:0][NumPorts-1:0] fault_fabric_dead_i,
-    input logic credit_check_enable,  // cleared by tests that force links
+    input logic credit_check_enable,
+    input logic [LogPorts:0][NumPorts-1:0] link_exempt,  // links that a test forces
 
     input uk_flit_t link_flit[LogPorts+1][NumPorts],
     input uk_link_rsp_t link_rsp[LogPorts+1][NumPorts],
@@ -53,7 +54,8 @@ module uk_fabric_inv_chk
   // receiver FIFO and credit on its way back add up to the depth. The proof exempts a
   // link while it is dead, in the cycle after, and while its sender is in resync or has
   // just left it. Simulation also exempts a link from a parity, overflow or watchdog event
-  // until it is next empty with its credits home, because tests corrupt links on purpose.
+  // until it is next empty with its credits home, because tests corrupt links on purpose,
+  // and a link that a test forces, as uk_fabric_chk tracks it.
   for (genvar level = 1; level <= StageM; level++) begin : g_level
     for (genvar label = 0; label < NumPorts; label++) begin : g_label
       localparam int unsigned Box = label / 2;
@@ -97,7 +99,8 @@ module uk_fabric_inv_chk
       end
 
       assign live = connected && !fault_fabric_dead_i[level][label] && !dead_q &&
-          !box_out_resync[level][label] && !resync_q && !tainted_q && !event_seen;
+          !box_out_resync[level][label] && !resync_q && !tainted_q && !event_seen &&
+          !link_exempt[level][label];
 
       for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
         int unsigned total;
@@ -146,5 +149,6 @@ endmodule
 
 bind uk_fabric uk_fabric_inv_chk u_fabric_inv_chk (
     .*,
-    .credit_check_enable(u_fabric_chk.credit_check_enable)
+    .credit_check_enable(u_fabric_chk.credit_check_enable),
+    .link_exempt(u_fabric_chk.link_exempt)
 );

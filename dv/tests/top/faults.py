@@ -73,15 +73,18 @@ def covered_links(labels, m):
 
 
 class Tamper:
-    """Rewrites one fabric signal once per cycle, at the falling edge, through a function.
+    """Rewrites the flit or response ("flit", "rsp") of one fabric link once per cycle, at the
+    falling edge, through a function.
 
     The function takes the signal's own value and the cycle and returns the value to force,
-    or None to leave the signal alone in that cycle.
+    or None to leave the signal alone in that cycle. The link is exempt from the credit
+    checks from the first forced cycle until its credits are home after the tamper ends.
     """
 
-    def __init__(self, tb, handle, rewrite, cycles=None, name=""):
+    def __init__(self, tb, level, link, kind, rewrite, cycles=None, name=""):
         self.tb = tb
-        self.handle = handle
+        self.key = (level, link, kind)
+        self.handle = tb.link_flit(level, link) if kind == "flit" else tb.link_rsp(level, link)
         self.rewrite = rewrite
         self.cycles = cycles
         self.name = name
@@ -91,6 +94,7 @@ class Tamper:
 
     async def _run(self):
         forced = False
+        marked = False
         count = 0
         while self.running and (self.cycles is None or count < self.cycles):
             await FallingEdge(self.tb.dut.clk_i)
@@ -103,6 +107,9 @@ class Tamper:
             value = unsigned(self.handle)
             new = self.rewrite(value, self.tb.cycle)
             if new is not None and new != value:
+                if not marked:
+                    self.tb.mark_forced(*self.key)
+                    marked = True
                 self.handle.value = Force(new)
                 forced = True
                 self.changed += 1
@@ -110,6 +117,8 @@ class Tamper:
         if forced:
             await FallingEdge(self.tb.dut.clk_i)
             self.handle.value = Release()
+        if marked:
+            self.tb.mark_forced(*self.key, forced=False)
         self.running = False
 
     def stop(self):
@@ -174,19 +183,12 @@ class HeadLog:
         self.probe.stop()
 
 
-def conservation_check(tb, enable):
-    """Credit conservation in the fabric checker; a forced link breaks it on purpose."""
-    try:
-        tb.dut.u_fabric.u_fabric_chk.credit_check_enable.value = int(enable)
-    except AttributeError:
-        tb.log.warning("fabric checker not in this build, so credit conservation is not checked")
-
-
 async def fault_setup(dut, seed):
-    from tb import setup
+    from tb import TestFailure, setup
 
     tb = await setup(dut, seed)
-    conservation_check(tb, True)
+    if not unsigned(tb.fabric_checker().credit_check_enable):
+        raise TestFailure("credit conservation switched off in the fabric checker")
     return tb
 
 
@@ -198,16 +200,8 @@ class Faults:
         self.m = tb.config.m
         self.tampers = []
 
-    def flit_handle(self, level, link):
-        return self.tb.link_flit(level, link)
-
-    def rsp_handle(self, level, link):
-        return self.tb.link_rsp(level, link)
-
-    def _start(self, handle, rewrite, cycles, name):
-        if not self.tampers:
-            conservation_check(self.tb, False)
-        tamper = Tamper(self.tb, handle, rewrite, cycles, name)
+    def _start(self, level, link, kind, rewrite, cycles, name):
+        tamper = Tamper(self.tb, level, link, kind, rewrite, cycles, name)
         self.tampers.append(tamper)
         return tamper
 
@@ -231,7 +225,7 @@ class Faults:
                 tamper.stop()
             return value ^ mask
 
-        tamper = self._start(self.flit_handle(level, link), rewrite, None, f"flip {level}/{link}")
+        tamper = self._start(level, link, "flit", rewrite, None, f"flip {level}/{link}")
         return tamper
 
     def stuck_bit(self, level, link, position, level_value=0, cycles=None):
@@ -242,11 +236,11 @@ class Faults:
                 return None
             return value & ~(1 << position) | level_value << position
 
-        return self._start(self.flit_handle(level, link), rewrite, cycles, f"stuck {level}/{link}")
+        return self._start(level, link, "flit", rewrite, cycles, f"stuck {level}/{link}")
 
     def dead_link(self, level, link, cycles=None):
         """Nothing arrives at the receiver: every flit is lost."""
-        return self._start(self.flit_handle(level, link), lambda value, cycle: 0, cycles, f"dead {level}/{link}")
+        return self._start(level, link, "flit", lambda value, cycle: 0, cycles, f"dead {level}/{link}")
 
     def drop_flits(self, level, link, select, count=None):
         """Drop the flits that `select` picks, at most `count` of them."""
@@ -261,7 +255,7 @@ class Faults:
                 left[0] -= 1
             return 0
 
-        return self._start(self.flit_handle(level, link), rewrite, None, f"drop {level}/{link}")
+        return self._start(level, link, "flit", rewrite, None, f"drop {level}/{link}")
 
     def misroute_heads(self, level, link, count=1):
         """Give the next data heads a destination that link cannot reach, with good parity."""
@@ -281,7 +275,7 @@ class Faults:
             header.bcast = 0
             return with_data(value, header.encode())
 
-        return self._start(self.flit_handle(level, link), rewrite, None, f"misroute {level}/{link}")
+        return self._start(level, link, "flit", rewrite, None, f"misroute {level}/{link}")
 
     def drop_worms(self, level, link, select, count=None, vc=0):
         """Drop whole worms whose head `select` picks, and return their credits as a receiver would.
@@ -314,8 +308,8 @@ class Faults:
             state["owed"] -= 1
             return value | 1 << (RSP_CREDIT + vc)
 
-        tamper = self._start(self.flit_handle(level, link), rewrite, None, f"drop worms {level}/{link}")
-        credits = self._start(self.rsp_handle(level, link), give_back, None, f"credits {level}/{link}")
+        tamper = self._start(level, link, "flit", rewrite, None, f"drop worms {level}/{link}")
+        credits = self._start(level, link, "rsp", give_back, None, f"credits {level}/{link}")
         tamper.state = state
         tamper.companion = credits
         return tamper
@@ -332,7 +326,7 @@ class Faults:
                 tamper.stop()
             return value & ~(1 << (RSP_CREDIT + vc))
 
-        tamper = self._start(self.rsp_handle(level, link), rewrite, None, f"credit {level}/{link}")
+        tamper = self._start(level, link, "rsp", rewrite, None, f"credit {level}/{link}")
         return tamper
 
     def withhold_credits(self, level, link, vc=0):
@@ -353,14 +347,14 @@ class Faults:
                 tamper.stop()
             return None
 
-        tamper = self._start(self.rsp_handle(level, link), rewrite, None, f"withhold {level}/{link}")
+        tamper = self._start(level, link, "rsp", rewrite, None, f"withhold {level}/{link}")
         tamper.state = state
         tamper.release = lambda: state.update(holding=False)
         return tamper
 
     def frozen_receiver(self, level, link, cycles=None):
         """The receiver of a link stops: no credit, not empty and not blocked."""
-        return self._start(self.rsp_handle(level, link), lambda value, cycle: 0, cycles, f"frozen {level}/{link}")
+        return self._start(level, link, "rsp", lambda value, cycle: 0, cycles, f"frozen {level}/{link}")
 
     # BOXES
     def dead_box(self, stage, box, cycles=None):
@@ -374,7 +368,7 @@ class Faults:
             return None if is_poisoned_tail(value) else 0
 
         return [
-            self._start(self.flit_handle(stage, link), rewrite, cycles, f"dead box {stage}/{link}")
+            self._start(stage, link, "flit", rewrite, cycles, f"dead box {stage}/{link}")
             for link in box_output_links(stage, box, self.m)
         ]
 

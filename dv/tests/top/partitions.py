@@ -224,9 +224,8 @@ async def write_refused(tb, name, value):
 async def inject_heads(tb, worms, hold=24):
     """Drive one-payload worms (source, dest, start cycle) on the stage-m output links of idle sources.
 
-    Every source's credits are held back while its worm is in the fabric, and the fabric
-    checker's conservation check is paused, because the injected flits break conservation
-    on purpose.
+    Every source's credits are held back while its worm is in the fabric, and both of its
+    level-m link signals are marked forced for the fabric checker.
     """
     dut = tb.dut
     level = tb.config.m
@@ -237,31 +236,27 @@ async def inject_heads(tb, worms, hold=24):
         flits = [flit_value(header, head=True), flit_value(payload[0]),
                  flit_value(packet_crc(header, payload), tail=True)]
         trains.append((tb.link_flit(level, source), tb.link_rsp(level, source), start, flits))
-    try:
-        conservation = dut.u_fabric.u_fabric_chk.credit_check_enable
-    except AttributeError:
-        conservation = None
     await FallingEdge(dut.clk_i)
-    if conservation is not None:
-        conservation.value = 0
-    for _, credit, _, _ in trains:
+    for (source, _, _), (_, credit, _, _) in zip(worms, trains):
+        tb.mark_forced(level, source, "flit")
+        tb.mark_forced(level, source, "rsp")
         credit.value = Force(0b001100)
     length = max(start for _, _, start, _ in trains) + 3
     for step in range(length + 1):
-        for flit, _, start, flits in trains:
+        for (source, _, _), (flit, _, start, flits) in zip(worms, trains):
             if start <= step < start + len(flits):
                 flit.value = Force(flits[step - start])
             elif step == start + len(flits):
                 flit.value = Release()
+                tb.mark_forced(level, source, "flit", forced=False)
         await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
     await tb.cycles(hold)
     await FallingEdge(dut.clk_i)
-    for _, credit, _, _ in trains:
+    for (source, _, _), (_, credit, _, _) in zip(worms, trains):
         credit.value = Release()
+        tb.mark_forced(level, source, "rsp", forced=False)
     await tb.cycles(4)
-    if conservation is not None:
-        conservation.value = 1
 
 
 async def inject_exchange_head(tb, source, dest):

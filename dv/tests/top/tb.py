@@ -2,7 +2,7 @@ import os
 import pathlib
 import random
 import sys
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -82,6 +82,7 @@ class Testbench:
         self.reset_release_cycle = None
         self.next_ident = 1
         self.registers = {register.name: register for register in build_register_map(self.num_ports)}
+        self.forced_links = Counter()  # (level, link, "flit" or "rsp") -> forces in place
 
         # ingress state
         self.queues = [deque() for _ in range(self.num_ports)]
@@ -336,10 +337,21 @@ class Testbench:
             raise TestFailure(f"{len(self.board.errors)} scoreboard errors, first ones:\n{shown}")
 
     async def drain(self, limit):
-        """Wait until every accepted packet is delivered; the cycle watchdog fails the test."""
+        """Wait until every accepted packet is delivered and every link that was forced has its
+        credits home again; the cycle watchdog fails the test."""
         start = self.cycle
-        while not (self.idle() and self.board.drained()):
+        while True:
+            unsettled = []
+            if self.idle() and self.board.drained():
+                unsettled = self.unsettled_links()
+                if not unsettled:
+                    break
             if self.cycle - start > limit:
+                if unsettled:
+                    raise TestFailure(
+                        f"cycle watchdog: drained, but credits of {unsettled[:10]} still not home "
+                        f"{limit} cycles after the start of the drain, and no force is left on them"
+                    )
                 lost, unreported = self.board.missing()
                 raise TestFailure(
                     f"cycle watchdog: not drained after {limit} cycles, queued "
@@ -433,12 +445,48 @@ class Testbench:
     async def force_flit(self, level, link, value, cycles=1):
         handle = self.link_flit(level, link)
         await FallingEdge(self.dut.clk_i)
+        self.mark_forced(level, link, "flit")
         handle.value = Force(value)
         for _ in range(cycles):
             await RisingEdge(self.dut.clk_i)
         await FallingEdge(self.dut.clk_i)
         handle.value = Release()
+        self.mark_forced(level, link, "flit", forced=False)
         await Timer(1, unit="ps")
+
+    # FORCED LINKS
+    def fabric_checker(self):
+        try:
+            return self.dut.u_fabric.u_fabric_chk
+        except AttributeError as missing:
+            raise TestFailure(f"fabric checker not in this build, so credit conservation is not checked: {missing}")
+
+    def mark_forced(self, level, link, kind, forced=True):
+        """Count a force on the flit or response ("flit", "rsp") of a link, or its release.
+
+        Call it in the falling-edge time step of the first forced cycle and again after the
+        release. The checker leaves that link's credit checks out while a force is counted
+        and afterwards until the link's credits are home.
+        """
+        key = (level, link, kind)
+        self.forced_links[key] += 1 if forced else -1
+        if self.forced_links[key] < 0:
+            raise TestFailure(f"release of link {key} without a force")
+        vector = 0
+        for (forced_level, forced_link, forced_kind), count in self.forced_links.items():
+            if forced_kind == kind and count:
+                vector |= 1 << (forced_level * self.num_ports + forced_link)
+        getattr(self.fabric_checker(), f"forced_{kind}").value = vector
+
+    def unsettled_links(self):
+        """Live links that were forced and no longer are, whose credits are not yet home."""
+        checker = self.fabric_checker()
+        links = []
+        for index in set_bits(unsigned(checker.link_unsettled)):
+            level, link = divmod(index, self.num_ports)
+            links.append(f"ejection link {link}" if level == 0 else f"level {level} link {link}")
+        links += [f"injection link {port}" for port in set_bits(unsigned(checker.inject_unsettled))]
+        return links
 
 
 def flit_value(data, vc=0, head=False, tail=False, poison=False):

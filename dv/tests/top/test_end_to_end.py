@@ -10,7 +10,6 @@ from faults import (
     bit,
     commit_quietly,
     configure,
-    conservation_check,
     fault_setup,
     flit_data,
     is_valid,
@@ -124,7 +123,7 @@ async def test_ack_bad_crc_discarded(dut):
         corrupted.append((cycle, bad))
         return with_data(value, bad)
 
-    tamper = Tamper(tb, tb.link_flit(0, source), corrupt, name="ack crc")
+    tamper = Tamper(tb, 0, source, "flit", corrupt, name="ack crc")
     frames = [tb.random_packet(source, dest, beats=2) for _ in range(3)]
     await wait_until(tb, lambda: heads.resent(dest), 4 * timeout, "a resend after the corrupted acknowledgments")
     await tb.drain(limit=2000)
@@ -410,8 +409,6 @@ async def test_multicast_undeliverable_reported_once(dut):
     await tb.cycles(2 * timeout)
     await faults.stop_all()
 
-    # The dropped worms had their credits returned, so conservation holds again.
-    conservation_check(tb, True)
     assert [(port, code, dest) for _, port, code, dest in tb.status_events] == [
         (source, STATUS_UNDELIVERABLE, base)], f"reports {tb.status_events}"
     count = await tb.read(f"STATUS_COUNT{source}")

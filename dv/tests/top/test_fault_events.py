@@ -9,7 +9,6 @@ from faults import (
     Probe,
     bit,
     configure,
-    conservation_check,
     covered_links,
     fault_setup,
     is_valid,
@@ -63,10 +62,8 @@ def bad_frame_flit():
 
 async def force_parity_errors(tb, level, link, count):
     """One framing parity error a cycle on an idle fabric link, `count` cycles in a row."""
-    conservation_check(tb, False)
     await tb.force_flit(level, link, bad_frame_flit(), cycles=count)
     await tb.cycles(8)
-    conservation_check(tb, True)
 
 
 async def force_injection_worm(tb, port, flits, hold=24):
@@ -76,21 +73,24 @@ async def force_injection_worm(tb, port, flits, hold=24):
     sent none of them.
     """
     dut = tb.dut
-    flit_handle = tb.link_flit(tb.config.m, port)
-    credit_handle = tb.link_rsp(tb.config.m, port)
-    conservation_check(tb, False)
+    level = tb.config.m
+    flit_handle = tb.link_flit(level, port)
+    credit_handle = tb.link_rsp(level, port)
     await FallingEdge(dut.clk_i)
+    tb.mark_forced(level, port, "flit")
+    tb.mark_forced(level, port, "rsp")
     credit_handle.value = Force(EMPTY_RESPONSE)
     for value in flits:
         flit_handle.value = Force(value)
         await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
     flit_handle.value = Release()
+    tb.mark_forced(level, port, "flit", forced=False)
     await tb.cycles(hold)
     await FallingEdge(dut.clk_i)
     credit_handle.value = Release()
+    tb.mark_forced(level, port, "rsp", forced=False)
     await tb.cycles(4)
-    conservation_check(tb, True)
 
 
 def single_flit_head(header):
@@ -281,8 +281,9 @@ async def misroute_then_access(tb, apb, port, header, delay, address, write=Fals
     """A misrouted head on injection link `port` sampled at edge e, and one access at edge
     e + delay (ApbPort). Returns the read data."""
     dut = tb.dut
-    flit_handle = tb.link_flit(tb.config.m, port)
-    credit_handle = tb.link_rsp(tb.config.m, port)
+    level = tb.config.m
+    flit_handle = tb.link_flit(level, port)
+    credit_handle = tb.link_rsp(level, port)
     edge = tb.cycle + 4
 
     async def drive():
@@ -290,22 +291,24 @@ async def misroute_then_access(tb, apb, port, header, delay, address, write=Fals
         while tb.cycle < edge - 1:
             await FallingEdge(dut.clk_i)
         assert tb.cycle == edge - 1, f"head for edge {edge} forced at cycle {tb.cycle}"
+        tb.mark_forced(level, port, "flit")
+        tb.mark_forced(level, port, "rsp")
         credit_handle.value = Force(EMPTY_RESPONSE)
         flit_handle.value = Force(single_flit_head(header))
         await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         flit_handle.value = Release()
+        tb.mark_forced(level, port, "flit", forced=False)
         await tb.cycles(24)
         await FallingEdge(dut.clk_i)
         credit_handle.value = Release()
+        tb.mark_forced(level, port, "rsp", forced=False)
 
-    conservation_check(tb, False)
     task = cocotb.start_soon(drive())
     value, error, done = await apb.access(address, write=write, data=data, at=edge + delay)
     assert not error and done == edge + delay
     await task
     await tb.cycles(4)
-    conservation_check(tb, True)
     return value
 
 
@@ -400,7 +403,6 @@ async def test_injection_overflow_event(dut):
             f"LINK_EVENT_PORTS): {[hex(value) for value in early]}"
 
         # One flit at the full FIFO
-        conservation_check(tb, False)
         await tb.force_flit(m, port, flit_value(0x5A5A5A5A), cycles=1)
         await tb.cycles(6)
         event, ports, faults = await read_link_state(tb, port)
@@ -442,7 +444,6 @@ async def test_injection_overflow_event(dut):
         # The stalled packets are delivered once the consumer runs
         tb.egress_hold &= ~(1 << dest)
         await tb.drain(limit=3000)
-        conservation_check(tb, True)
         for frame in frames:
             assert dest in frame.record.delivered, f"{where}: packet {frame.ident} from {port} not delivered"
     await check_no_published_labels(tb, "after FIFO overflows")

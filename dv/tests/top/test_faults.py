@@ -117,32 +117,26 @@ async def test_firewall_drop(dut):
         flit_value(payload[0]),
         flit_value(packet_crc(header, payload), tail=True),
     ]
-    flit_handle = tb.link_flit(tb.config.m, source)
-    credit_handle = tb.link_rsp(tb.config.m, source)
-
-    try:
-        conservation = dut.u_fabric.u_fabric_chk.credit_check_enable
-    except AttributeError:
-        conservation = None
-        tb.log.warning("fabric checker not in this build, so credit conservation is not checked")
+    level = tb.config.m
+    flit_handle = tb.link_flit(level, source)
+    credit_handle = tb.link_rsp(level, source)
 
     # Port 3 sends nothing here, so the credits of the dropped worm are held back from its tx.
-    # The injected worm breaks credit conservation on purpose while it is in the fabric.
     await FallingEdge(dut.clk_i)
-    if conservation is not None:
-        conservation.value = 0
+    tb.mark_forced(level, source, "flit")
+    tb.mark_forced(level, source, "rsp")
     credit_handle.value = Force(0b001100)
     for value in flits:
         flit_handle.value = Force(value)
         await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
     flit_handle.value = Release()
+    tb.mark_forced(level, source, "flit", forced=False)
     await tb.cycles(20)
     await FallingEdge(dut.clk_i)
     credit_handle.value = Release()
+    tb.mark_forced(level, source, "rsp", forced=False)
     await tb.cycles(4)
-    if conservation is not None:
-        conservation.value = 1
 
     event = await tb.read("FIREWALL_EVENT")
     expected = firewall_event(stage=5, box=source, port_input=0, count=1)
@@ -232,7 +226,7 @@ async def test_fault_cuts_packet_in_flight(dut):
             return None
         return 0
 
-    tamper = faults._start(tb.link_flit(stage, link), rewrite, None, "cut")
+    tamper = faults._start(stage, link, "flit", rewrite, None, "cut")
     first = tb.random_packet(source, dest, beats=16)
     for other in range(tb.num_ports):
         if other != source:

@@ -255,14 +255,8 @@ async def test_cr4_ejection_overflow_counted(dut):
     for source in (1, 2, 3, 4):
         tb.random_packet(source, port, beats=16)
     await tb.cycles(300)
-    try:
-        conservation = dut.u_fabric.u_fabric_chk.credit_check_enable
-    except AttributeError:
-        conservation = None
-    if conservation is not None:
-        conservation.value = 0
     injected = Faults(tb)._start(
-        tb.link_flit(0, port), lambda value, cycle: None if is_valid(value) else flit_value(0x5A5A5A5A), 1, "extra"
+        0, port, "flit", lambda value, cycle: None if is_valid(value) else flit_value(0x5A5A5A5A), 1, "extra"
     )
     await injected.task
     await tb.cycles(4)
@@ -273,8 +267,6 @@ async def test_cr4_ejection_overflow_counted(dut):
     tb.egress_hold = 0
     tb.board.allow_error_copies = True
     await tb.drain(limit=6000)
-    if conservation is not None:
-        conservation.value = 1
 
 
 async def raw_write(tb, name, value):

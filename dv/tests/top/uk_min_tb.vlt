@@ -14,5 +14,9 @@ public_flat_rw -module "uk_fabric" -var "tap_rsp"
 forceable -module "uk_fabric" -var "tap_flit"
 forceable -module "uk_fabric" -var "tap_rsp"
 
-// Conservation check switch, cleared while a test injects flits
+// Conservation check switch, and the links that a test forces
 public_flat_rw -module "uk_fabric_chk" -var "credit_check_enable"
+public_flat_rw -module "uk_fabric_chk" -var "forced_flit"
+public_flat_rw -module "uk_fabric_chk" -var "forced_rsp"
+public_flat_rd -module "uk_fabric_chk" -var "link_unsettled"
+public_flat_rd -module "uk_fabric_chk" -var "inject_unsettled"

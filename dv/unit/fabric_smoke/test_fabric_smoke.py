@@ -110,6 +110,14 @@ def tap_flit(dut, level, link):
     return scope(dut, f"g_tap[{level}]", f"g_link[{link}]").tap_flit
 
 
+def mark_forced(dut, level, link, forced=True):
+    """Exempt a forced link's flit from the checker's credit checks; the checker keeps the
+    exemption after the release until the link's credits are home."""
+    vector = get_bits(dut.u_fabric_chk.forced_flit)
+    vector = vector | 1 << (level * NUM_PORTS + link) if forced else vector & ~(1 << (level * NUM_PORTS + link))
+    dut.u_fabric_chk.forced_flit.value = vector
+
+
 # PORT MODELS
 class PortTx:
     """Injection link sender that obeys credits, hold and resync. A worm is committed when
@@ -682,7 +690,6 @@ async def forced_link_reaches_firewall(dut):
     forced into a forced stage-1 box is dropped and reported once."""
     bench = Bench(dut, 6)
     await bench.start(stagem_enable=0)
-    dut.u_fabric_chk.credit_check_enable.value = 0
     # Stage-1 box 0 pairs labels 0 and 2, forced straight.
     dut.part_fabric_forced_i.value = 1 << NUM_BOXES
     await bench.run(4)
@@ -698,9 +705,11 @@ async def forced_link_reaches_firewall(dut):
 
     bench.monitors.append(monitor)
     await FallingEdge(dut.clk_i)
+    mark_forced(dut, 2, 0)
     link.value = Force(make_flit(VC_DATA, 1, 1, 0, header(2, 0)))
     await FallingEdge(dut.clk_i)
     link.value = Release()
+    mark_forced(dut, 2, 0, forced=False)
     await bench.run(12)
     assert pulses == [1 << (2 * NUM_BOXES)], f"firewall bits {[hex(p) for p in pulses]}"
     assert sum(rx.pushed_flits for rx in bench.rx) == 0, "forced head passed the firewall"
@@ -1096,7 +1105,6 @@ async def overflow_event_on_full_fifo(dut):
     once, both as an overflow event of that link and in the per-box overflow status."""
     bench = Bench(dut, 12)
     await bench.start(stagem_enable=0)
-    dut.u_fabric_chk.credit_check_enable.value = 0
     bench.pop_override = {0: 0.0}
     words = bench.packet(0, 0, 16)
     await bench.run(80)
@@ -1120,9 +1128,11 @@ async def overflow_event_on_full_fifo(dut):
 
     bench.monitors.append(monitor)
     await FallingEdge(dut.clk_i)
+    mark_forced(dut, 2, 0)
     link.value = Force(make_flit(VC_DATA, 0, 0, 0, 0x5A5A5A5A))
     await FallingEdge(dut.clk_i)
     link.value = Release()
+    mark_forced(dut, 2, 0, forced=False)
     await bench.run(8)
     assert events == [(2, 0)], f"overflow events {events}"
     assert statuses == [1 << (2 * NUM_BOXES)], f"overflow status {statuses}"
@@ -1361,7 +1371,9 @@ async def port_link_events(dut):
         assert events[0][0] - bench.inject_cycle[(flit >> 1) & 0xFFFFFFFF] == 2
         assert sum(rx.pushed_flits for rx in bench.rx) == pushed, "dropped head reached a port"
 
-        # Overflow: the receiver's data FIFO is full behind a stopped port
+        # Overflow: the receiver's data FIFO is full behind a stopped port. The bench's own
+        # transmitter sends beyond its credits, which no link tap marks, so the whole credit
+        # check is off until the port has drained.
         dut.u_fabric_chk.credit_check_enable.value = 0
         bench.pop_override = {far: 0.0}
         words = [bench.packet(port, far, 16) for _ in range(3)]
