@@ -49,18 +49,20 @@ module uk_ni_tx_path
 
   // LABEL MATCH
   // The stage-i link of the primary path is d[m-1..i] s[i-1..0], the secondary flips bit 0.
+  // A box label frees the bit that its box exchanges: bit `stage`, or bit 0 at stage m.
   always_comb begin
     for (int label = 0; label < NumLabels; label++) begin
       logic [LogPorts-1:0] low_mask;
       logic [LogPorts-1:0] care_mask;
       logic [LogPorts-1:0] primary_link;
       logic [LogPorts-1:0] secondary_link;
+      logic [StageWidth-1:0] free_bit;
       logic in_range;
 
+      free_bit = (labels_i[label].stage == StageWidth'(LogPorts)) ? '0 : labels_i[label].stage;
       for (int bit_index = 0; bit_index < LogPorts; bit_index++) begin
-        low_mask[bit_index] = (StageWidth'(bit_index) < labels_i[label].stage);
-        care_mask[bit_index] = !(labels_i[label].box &&
-                                 (StageWidth'(bit_index) == labels_i[label].stage));
+        low_mask[bit_index]  = (StageWidth'(bit_index) < labels_i[label].stage);
+        care_mask[bit_index] = !(labels_i[label].box && (StageWidth'(bit_index) == free_bit));
       end
       primary_link = (dest & ~low_mask) | (source & low_mask);
       secondary_link = primary_link ^ LogPorts'(1);

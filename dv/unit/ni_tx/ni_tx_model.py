@@ -28,7 +28,9 @@ class Label:
         if not self.valid or self.stage != stage:
             return False
         if self.box:
-            mask = ~(1 << stage) & 0x3F
+            # a box label frees the bit its box exchanges, bit 0 at stage m
+            free = 0 if stage == LOG_PORTS else stage
+            mask = ~(1 << free) & 0x3F
             return (link & mask) == (self.link & mask)
         return link == self.link
 

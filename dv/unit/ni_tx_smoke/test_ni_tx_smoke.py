@@ -88,8 +88,8 @@ def label_covers(label, stage, link):
     if not valid or lstage != stage:
         return False
     care = NUM_PORTS - 1
-    if box and lstage < LOG_PORTS:
-        care &= ~(1 << lstage)
+    if box:
+        care &= ~(1 << (0 if lstage == LOG_PORTS else lstage))
     return ((llink ^ link) & care) == 0
 
 
