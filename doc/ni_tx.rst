@@ -232,7 +232,6 @@ Open points
 
 * The interface specification does not say what a multicast does with an unreachable
   member, a retry-limit drop or a buffer error. The behaviour above is our choice.
-* A box label at stage m has no don't-care bit, because a stage-m box pairs bit 0.
 * There is no random-traffic test against the reference model and no proof of this unit.
 * A waiting unicast blocks the tile's later packets to other destinations until the box is
   in the path.
