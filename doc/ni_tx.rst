@@ -170,7 +170,10 @@ cleared when a unicast acknowledgment from that port frees a slot.
 The token request rises once the multicast is at the queue head and free to start, and
 the primary tree goes out with the path bit clear once ``part_tx_token_grant_i`` is high.
 ``tx_part_token_release_o`` pulses when the tail (or an aborted tail) is on the link, and
-the request drops in that cycle. When
+the request drops in that cycle. A head that asked and then leaves without a tree (a new
+stage-0 bypass leaves it to copies, or it is refused) drops the request with a release
+pulse and no flit. The request stays low in the cycle after any release, because the
+arbiter sees requests a cycle late and could still grant the dropped one. When
 ``bcast[0]`` is clear, ``tdest[0]`` differs from source bit 0 and a member's stage-0 box is
 bypassed, no tree is sent and every member gets a copy.
 

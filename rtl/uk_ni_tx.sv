@@ -315,6 +315,7 @@ module uk_ni_tx
   logic                 mcast_number_valid;
   logic [ SeqWidth-1:0] mcast_free_number;
   logic                 mcast_token_want;
+  logic                 mcast_token_cancel;
   logic                 mcast_token_granted;
   logic                 mcast_launch;
   logic                 mcast_launch_tree;
@@ -350,6 +351,7 @@ module uk_ni_tx
       .number_valid_o         (mcast_number_valid),
       .free_number_o          (mcast_free_number),
       .token_want_i           (mcast_token_want),
+      .token_cancel_i         (mcast_token_cancel),
       .part_tx_token_grant_i  (part_tx_token_grant_i),
       .token_granted_o        (mcast_token_granted),
       .tx_part_token_request_o(tx_part_token_request_o),
@@ -429,6 +431,7 @@ module uk_ni_tx
       .mcast_slot_i            (mcast_slot),
       .mcast_bcast_o           (mcast_bcast),
       .mcast_token_want_o      (mcast_token_want),
+      .mcast_token_cancel_o    (mcast_token_cancel),
       .mcast_launch_o          (mcast_launch),
       .mcast_launch_tree_o     (mcast_launch_tree),
       .mcast_tree_tail_o       (mcast_tree_tail),

@@ -31,8 +31,9 @@ module uk_ni_tx_mcast
     output logic [ SeqWidth-1:0] free_number_o,
 
     // Token
-    input  logic token_want_i,
-    input  logic part_tx_token_grant_i,
+    input logic token_want_i,
+    input logic token_cancel_i,  // the head leaves without a tree
+    input logic part_tx_token_grant_i,
     output logic token_granted_o,
     output logic tx_part_token_request_o,
     output logic tx_part_token_release_o,
@@ -423,15 +424,23 @@ module uk_ni_tx_mcast
 
   // TOKEN
   // The request is held from before the tree head until its tail, and released with the tail.
+  // A head that asked and then leaves without a tree (refused, or sent as copies only)
+  // withdraws the request with a release pulse, so the grant falls at once.
+  // The request stays low in the cycle after a release, because the arbiter sees requests a
+  // cycle late and could still grant the withdrawn one.
+  logic token_withdraw;
+
+  assign token_withdraw = token_cancel_i && token_request_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_request_q <= 1'b0;
       token_release_q <= 1'b0;
     end else begin
-      token_release_q <= tree_tail_i;
-      if (tree_tail_i) begin
+      token_release_q <= tree_tail_i || token_withdraw;
+      if (tree_tail_i || token_withdraw) begin
         token_request_q <= 1'b0;
-      end else if (token_want_i) begin
+      end else if (token_want_i && !token_release_q) begin
         token_request_q <= 1'b1;
       end
     end

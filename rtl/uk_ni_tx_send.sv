@@ -53,6 +53,7 @@ module uk_ni_tx_send
     input logic [SlotWidth-1:0] mcast_slot_i,
     output logic [AddrWidth-1:0] mcast_bcast_o,
     output logic mcast_token_want_o,
+    output logic mcast_token_cancel_o,  // multicast head leaves without a tree
     output logic mcast_launch_o,
     output logic mcast_launch_tree_o,
     output logic mcast_tree_tail_o,
@@ -515,6 +516,10 @@ module uk_ni_tx_send
       end
     endcase
   end
+
+  // A multicast head leaves without a tree when it is refused or sent as copies only
+  assign mcast_token_cancel_o = (refuse_valid_o && multicast) ||
+                                (mcast_launch_o && !mcast_launch_tree_o);
 
   assign launch_slot_o = beat_i.slot;
   assign launch_dest_o = beat_i.dest;

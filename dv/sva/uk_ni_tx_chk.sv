@@ -28,6 +28,7 @@ module uk_ni_tx_chk
     input logic                                            tx_part_token_request_o,
     input logic                                            tx_part_token_release_o,
     input logic                                            part_tx_token_grant_i,
+    input logic                                            mcast_launch,
     input logic                                            mcast_launch_tree,
     input logic           [   NumVcs-1:0][CreditWidth-1:0] credit_q,
     input logic           [   NumVcs-1:0]                  watchdog_reload,
@@ -242,19 +243,51 @@ module uk_ni_tx_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) $onehot0(slot_sending));
 
   // MULTICAST TOKEN
+  // A tree is open from its head to the release that its tail gives
+  logic tree_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_open_q <= 1'b0;
+    end else if (mcast_launch_tree) begin
+      tree_open_q <= 1'b1;
+    end else if (tx_part_token_release_o) begin
+      tree_open_q <= 1'b0;
+    end
+  end
+
   a_tree_with_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
                    mcast_launch_tree |-> tx_part_token_request_o && part_tx_token_grant_i);
 
   a_release_with_tail :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
-                   tx_part_token_release_o |->
+                   tx_part_token_release_o && tree_open_q |->
                    tx_fabric_flit_o.valid && tx_fabric_flit_o.tail &&
                    (tx_fabric_flit_o.vc == 1'(VcData)));
+
+  a_release_without_tree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_part_token_release_o && !tree_open_q |->
+                   $past((refuse_valid && beat_multicast) || (mcast_launch && !mcast_launch_tree)));
 
   a_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
                    tx_part_token_request_o |=> tx_part_token_request_o || tx_part_token_release_o);
+
+  // A head that leaves without a tree takes its request with it
+  a_refuse_withdraws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   refuse_valid && beat_multicast |=> !tx_part_token_request_o);
+
+  a_copies_only_withdraws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   mcast_launch && !mcast_launch_tree |=> !tx_part_token_request_o);
+
+  // The arbiter sees a request a cycle late, so none rises straight after a release
+  a_no_request_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+                   tx_part_token_release_o |=> !tx_part_token_request_o);
 
   // STATUS PORT
   a_status_code :
@@ -433,6 +466,7 @@ bind uk_ni_tx uk_ni_tx_chk u_chk (
     .tx_part_token_request_o(tx_part_token_request_o),
     .tx_part_token_release_o(tx_part_token_release_o),
     .part_tx_token_grant_i  (part_tx_token_grant_i),
+    .mcast_launch           (mcast_launch),
     .mcast_launch_tree      (mcast_launch_tree),
     .credit_q               (u_link.credit_q),
     .watchdog_reload        (u_link.watchdog_reload),
