@@ -164,19 +164,21 @@ cause of the earlier stalls (`doc/synthesis.rst`, Routing):
 | `uk_fault_mgr` | 16 | 29,608 | 394,518 | 42.3% | 1.99 / 5.82 | 0.46 / 0.19 | 50 | met |
 | `uk_ni_tx` with two SRAM macros | 64 | 25,304 | 480,045 | 41.6% | 0.78 / 6.34 | 0.12 / 0.10 | 48 | met |
 | `uk_fabric` above its box block | 16 | | | | | | | missed: the box block routed with no violation, and global routing of the fabric was still overflowing after 30 minutes, over the box blocks, which take every signal layer from Metal2 to Metal5 |
-| `uk_csr` | 64 | | | | | | | missed: on the RTL before its read data was registered, detailed routing reached 0 violations, then the run was stopped in the routing after antenna repair to free cores, so it has no timing figure |
+| `uk_csr` | 64 | 38,752 | 545,997 | 45.9% | 1.20 / 6.53 | 0.47 / 0.19 | 139 | met (revision 154a9f9, whose `uk_csr` RTL is this landing's) |
 
-The rows are from revision 18dca37. Its RTL of the five met units and its flow settings
-are those of this landing, which changed only `uk_fabric`, `uk_min` and `uk_csr`. The
-fabric and `uk_csr` were not laid out on this landing's RTL. Recovery and removal figures
+The other rows are from revision 18dca37. Its RTL and flow settings of `uk_part_ctl`,
+`uk_box`, `uk_ni_rx` and `uk_fault_mgr` are this landing's. `uk_ni_tx` changed at this
+landing (path choice of stage-m box labels, the token request of a head that leaves
+without a tree), so its row is of the earlier RTL: its layout on this RTL was started and
+stopped unfinished. The fabric was not laid out on this landing's RTL. Recovery and removal figures
 and the reset trees are in `doc/synthesis.rst`.
 
 The gate-level checks passed on the block's netlist at 8 ports of revision 18dca37 (`make
 pnr`, last step, 209,615 cells, `syn/gate_sim.py`): from X in Icarus every control output
 is known after reset, and a bit stuck on stage-2 link 5 under 60% load was labelled and
 the affected flows resumed within the 1,500-cycle limit, with every delivery checked
-against the reference model. They were not run on this landing's RTL of the fabric and
-`uk_csr`.
+against the reference model. They were not run on this landing's RTL of the fabric,
+`uk_csr` and `uk_ni_tx`.
 
 Simulation speed and CI time:
 
@@ -208,6 +210,26 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 
 Failing tests (`dv/known_issues.txt`): none at this landing.
 
+Known defects of the interconnect, found by top-level simulation and not yet mended or
+not yet covered by a committed test:
+- A link label on a stage-m output link, committed under traffic while the link's
+  stage-m box is bypassed, loses the injection link's credits: the transmitter keeps
+  sending into the dead level-m link, whose receiving input flushes the flits without
+  credits, until its watchdog reloads the counter. The port's flows stop until the box
+  switches in (seen about 1,550 cycles after the commit at 8 ports, over the 1,500-cycle
+  recovery target), and healthy injection links record watchdog events. Not mended.
+- A `FAULT_COMMIT` that declares a stage-m box faulty while removing the label that sent
+  a pair through that box can refuse packets of that pair with code 2 for the cycles
+  between the two steps of the update, although the pair is reachable before and after.
+  The fault manager drops the box's enable for the ports in the first step while the
+  old labels stay until the second. Not mended.
+- A stage-m box label now covers both links of its box in the transmitters' path choice,
+  and a multicast head that leaves without a tree (a stage-0 bypass published after it
+  asked for the token, or a refusal) now withdraws its token request. Both mends were
+  checked with the designer's runs at 8 and 64 ports (every pair of the box's ports
+  refused with code 2; no hang in 4 seeds at each size), but the top-level tests that
+  fail on the earlier RTL and pass on this one are not committed yet.
+
 Not built yet:
 - The watched pair's exactly-once, in-order delivery across the fabric is proved only to
   7 cycles in CI (8 for order with every dead mark low), so it reaches an egress port only
@@ -224,14 +246,13 @@ Not built yet:
   counterexample to cycles 12 and 6, and `orderdeep` was not run. Delivery and order
   across the fabric rest on the unbounded box proofs, the box checkers on all 224 boxes
   in simulation and the tests (`doc/verification.rst`, Formal proofs).
-- `make pnr` signs off `uk_part_ctl`, `uk_box`, `uk_ni_rx`, `uk_ni_tx` at 64 ports and
-  `uk_fault_mgr` at 16 since the routing tracks and the global-routing reserve were fixed
-  (`doc/synthesis.rst`, Routing). The fabric at 16 ports still overflows in global
+- `make pnr` signs off `uk_part_ctl`, `uk_box`, `uk_ni_rx`, `uk_csr` at 64 ports and
+  `uk_fault_mgr` at 16 on this landing's RTL of each. `uk_ni_tx` met at 64 ports on its
+  earlier RTL, and its layout on this landing's RTL was stopped unfinished, so it is not
+  signed off. The fabric at 16 ports still overflows in global
   routing over its box blocks, which take every signal layer from Metal2 to Metal5, and
-  that cause is not fixed; the fabric at 8 ports was not run. `uk_csr`, on its RTL from
-  before the registered read data, reached 0 violations in detailed routing and was
-  stopped after it, with no timing read. Neither the fabric
-  nor `uk_csr` was laid out on this landing's RTL, and the clock-tree step of the
+  that cause is not fixed; the fabric at 8 ports was not run. The fabric was not laid
+  out on this landing's RTL, and the clock-tree step of the
   fabric run reported -3.72 ns of setup at `fabric_tx_rsp_o` before routing. The links
   between boxes are timed only by `make synth`, before placement.
 - `uk_ni_tx`'s fast-corner hold slack after layout is 0.10 ns: met, but under the flow's
@@ -399,7 +420,7 @@ Measured results of the lockstep controller, against the targets of its plan:
 | last replica's beat valid to that beat's egress valid (`test_ls_perf.test_ls_perf_latency`) | at most 8 cycles | 5 cycles, worst over 25 beats |
 | one faulty replica in three (corrupted beat or marker, missing beat, stall past the skew limit, no acknowledge) (`test_ls_faults`) | egress identical to the fault-free run, replica resynced at the next commit | identical, checked beat by beat against the model in each test |
 | two replicas that disagree, or a split of three (`test_ls_voting`, `test_ls_random`) | rollback, egress still the fault-free stream once and in order | as the target, on the fixed seeds of the tests |
-| the block's top-level tests and model checks (`make test-lockstep`) | all pass | 214 passed, one listed known issue |
+| the block's top-level tests and model checks (`make test-lockstep`) | all pass | 216 passed, one listed known issue (`python dv/lockstep/run_tests.py` on this revision's lockstep RTL) |
 | Murphi protocol models (`MODEL_ONLY=ls_ make model`, `doc/lockstep/protocol.rst`) | every check holds, each run under 5 minutes | 7 runs pass (708 to 419,604 states, at most 30 s each on 2 threads of a loaded machine), and each of the 9 variant runs that leave out one rule fails with its named error |
 | setup slack at 12.5 ns, slow / fast corner, before placement (`make synth-lockstep`) | at least 0 | 1.83 / 8.38 ns (28,669 cells, 1.16 mm², three SRAM macros) |
 | hold slack before placement, slow / fast (`make synth-lockstep`) | at least 0 | -0.57 / -0.20 ns at the macros' data and address pins, left to the layout flow's hold repair |
@@ -428,9 +449,14 @@ Known issues of the lockstep controller:
 - LS-5, LS-10 and LS-11 of the protocol model have no directed test (lockstep design
   review). A replay mismatch needs a replica whose re-execution differs, which the
   testbench's replicas never do, and memory errors are not injected at the top level.
-- Not tested: a configuration commit while voting, a readmit within four cycles of a
-  marker, clearing `SINGLE_ENABLE` while one replica runs alone, and a restart with no
-  live replica.
+- Not tested: a configuration commit while voting and clearing `SINGLE_ENABLE` while one
+  replica runs alone.
+- A restart written while a replica's handshake is still in its guard wait after a stop
+  is dropped with no `PSLVERR` and no effect.
+- After an alignment the vote times the first heads with `SKEW_LIMIT`, where the interface
+  note (Timers) gives `RESTART_TIMEOUT` (found by reading, no test).
+- An alignment that leaves fewer than two live replicas, with single-replica operation
+  not allowed, stops again at once with too few live replicas.
 - A retired replica that holds acknowledge high blocks a restart, and if it is readmitted
   it is never requested and never times out, so the block waits in the resync.
 - With three live replicas of which two go silent for good, the third's lone beats are
