@@ -88,7 +88,9 @@ Each test checks delivery against the model as above, and the outcome named here
    labels under traffic. Upsets that make no label, and a slow consumer."
    ``test_recovery``, "A stuck data bit on one link and on a whole stage-3 box under 60%
    uniform offered load. Every affected flow (every packet outstanding at the fault and the
-   next one) must resume in order within 1,500 cycles. A reset in mid-recovery."
+   next one) must resume in order within 1,500 cycles. A reset in mid-recovery. A software
+   label on the stage-m output link of a sending port whose stage-m box is bypassed, under
+   the same load, with no link event on any port."
    ``test_isolation``, "One partition's fixed traffic run twice, with the others idle and
    with them saturated, reconfigured, firewalled and faulted. Its ingress and egress cycle
    stamps must be identical."

@@ -18,7 +18,7 @@ from faults import (
 )
 from partitions import ApbPort, write_refused
 from tb import PRIVILEGED, TEST_TIMEOUT_US, IrqWatch, TestFailure, flit_value, unsigned
-from uk_model import PRIMARY, SECONDARY, Header, Label, pair_reachable, path_links, select_path
+from uk_model import PRIMARY, SECONDARY, Header, Label, pair_reachable, path_links, select_path, unreachable_pairs
 from uk_model.registers import (
     IRQ_FIFO_OVERFLOW,
     IRQ_LABEL,
@@ -638,3 +638,86 @@ async def test_label_overflow_clear_collision(dut):
             f"IRQ_STATUS bit 2 {int(irq)} after a clear at edge {delay}, overflow at edge {irq_edge}")
     await tb.write("IRQ_ENABLE", 0)
     await tb.drain(limit=200)
+
+
+# CLAIM: A STAGE-M BOX FAULT THAT REPLACES A LABEL
+BOX_FAULT_ROUNDS = 4
+REFUSAL_WINDOW = 400  # cycles after the second commit
+HEAD_OFFSETS = (4, 10, 16, 22, 28, 34)  # cycles after the second commit
+
+
+async def box_fault_round(tb, source, dest, stage):
+    m = tb.config.m
+    box = source >> 1
+    label = Label(stage=stage, link=path_links(source, dest, m)[stage])
+    await tb.commit_faults(labels=[label], settle=300)
+    labels = await published_labels(tb)
+    assert labels == tb.config.labels, f"LABEL registers {labels}, committed {tb.config.labels}"
+    after = tb.config.copy()
+    after.labels = [None] * 8
+    after.stagem_box_fault = 1 << box
+    assert select_path(tb.config, source, dest) == SECONDARY and select_path(after, source, dest) == PRIMARY
+    for config in (tb.config, after):
+        assert pair_reachable(config, source, dest) and pair_reachable(config, dest, source)
+
+    # Shadows of the second commit, written ahead so that only FAULT_COMMIT meets the traffic
+    await tb.write("SW_LABEL0", 0)
+    await tb.write("STAGEM_BOX_FAULT", after.stagem_box_fault)
+
+    # Pairs that lose both paths if the ports see the box go before the label. Their sources
+    # other than s take no other traffic and offer new heads at set cycles through the update.
+    between = tb.config.copy()
+    between.stagem_box_fault = after.stagem_box_fault
+    exposed = sorted(unreachable_pairs(between))
+    assert (source, dest) in exposed and (dest, source) in exposed
+    senders = {}
+    for first, second in exposed:
+        if first != source:
+            senders.setdefault(first, second)
+    others = [port for port in range(tb.num_ports) if port not in senders]
+
+    frames = [tb.random_packet(source, dest) for _ in range(8)]
+    for _ in range(20):
+        tb.random_packet(tb.random.choice(others), tb.random.randrange(tb.num_ports))
+    await tb.cycles(tb.random.randint(10, 50))
+    frames += [tb.random_packet(source, dest) for _ in range(6)]
+    await tb.cycles(tb.random.randint(0, 10))
+
+    reports = len(tb.status_events)
+    await tb.write("FAULT_COMMIT", 1)
+    commit = tb.cycle
+    tb.config.labels = after.labels
+    tb.config.stagem_box_fault = after.stagem_box_fault
+    for offset in HEAD_OFFSETS:
+        await tb.cycles(commit + offset - tb.cycle)
+        frames += [tb.random_packet(first, second, beats=1) for first, second in senders.items()]
+    await tb.cycles(commit + REFUSAL_WINDOW - tb.cycle)
+    refused = [(cycle - commit, port, code, to) for cycle, port, code, to in tb.status_events[reports:]]
+    tb.log.info(f"label ({stage}, {label.link}) on the primary path from {source} to {dest} replaced by "
+                f"stage-m box fault {box} at cycle {commit}, reports (cycles after, port, code, dest) {refused}")
+    assert not refused, (f"pair {source} to {dest}, label ({stage}, {label.link}) replaced by a fault of "
+                         f"stage-m box {box}: {len(refused)} reports of reachable pairs, first ones "
+                         f"(cycles after the commit, port, code, dest) {refused[:8]}")
+
+    await tb.drain(limit=6000)
+    for frame in frames:
+        assert frame.tdest in frame.record.delivered, f"packet {frame.ident} from {frame.source} not delivered"
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_box_fault_with_label_removed(dut):
+    """A software link label on the primary path from s to d sends that pair through stage-m
+    box s/2. One FAULT_COMMIT then removes the label and declares box s/2 faulty while packets
+    from s to d and between random ports are in flight, and while the other sources of the
+    pairs that need box s/2 under the label (d among them, sending to s) offer new heads
+    every 6 cycles. Every pair is reachable before and after, so no packet is reported within
+    400 cycles, and every packet is delivered exactly once and in order. Four pairs in turn,
+    each with a label at one of the three stages below m."""
+    tb = await fault_setup(dut, seed=1208)
+    tb.board.allow_error_copies = True
+    m = tb.config.m
+    for _ in range(BOX_FAULT_ROUNDS):
+        source, dest = tb.random.sample(range(tb.num_ports), 2)
+        await box_fault_round(tb, source, dest, tb.random.randint(max(1, m - 3), m - 1))
+    await tb.commit_faults(settle=300)
+    assert await tb.read("STAGEM_ENABLE") == 0
