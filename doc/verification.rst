@@ -16,7 +16,7 @@ stage-0 bypasses and forced boxes, the primary and secondary links of every pair
 pairs that are unreachable over the data or the acknowledgment path, and the criterion
 for each pair of labels ("Interconnection Networks", Siegel, Hsu and Jeng, section 4.3).
 For each ingress packet it gives the delivery set, the multicast members that get
-unicast copies, or the status code. It also holds the header encoding, the CRCs
+unicast copies or that have no path (each reported with code 5), or the status code. It also holds the header encoding, the CRCs
 (``zlib.crc32`` for packets), the register reset values and a scoreboard for
 exactly-once, in-order delivery per pair.
 
@@ -41,7 +41,7 @@ one function of its inputs, so ``UNOPTFLAT`` is waived for this build.
   egress packet must be the next one expected for its pair, with the right payload,
   ``tid`` and multicast bit, and status reports must match in code, destination and
   order. A packet with ``tuser[0]`` set is an error unless the model allows it (a packet
-  aborted at its 17th beat).
+  aborted at its 17th beat, at its ``tdest`` or at any member of such a multicast).
 * ``tuser`` is zero on beats that are not last and ``tid`` holds within a packet. Egress
   ``tvalid`` is low in reset, and ``tx_tile_tready_o`` and ``apb_pready_o`` are low in
   reset and in the first cycle after it.
@@ -85,7 +85,9 @@ Each test checks delivery against the model as above, and the outcome named here
    A software stage-0 bypass. A worm dropped by a forced box and reported in
    ``FIREWALL_EVENT``. The corner cases of the requirements: a stage-0 fault, a fault that
    cuts a packet, a multicast branch and an acknowledgment path behind a fault, failing
-   labels under traffic. Upsets that make no label, and a slow consumer."
+   labels under traffic. A stage-m box label, and link labels on both links of a stage-m
+   box, which refuse every pair of the box's two ports (code 2). Upsets that make no
+   label, and a slow consumer."
    ``test_recovery``, "A stuck data bit on one link and on a whole stage-3 box under 60%
    uniform offered load. Every affected flow (every packet outstanding at the fault and the
    next one) must resume in order within 1,500 cycles. A reset in mid-recovery."
@@ -117,7 +119,10 @@ Each test checks delivery against the model as above, and the outcome named here
    command, and the ejection-link events."
    ``test_end_to_end``, "Acknowledgments with a bad CRC-6, four outstanding packets per
    source, status reports of many ports and of one port meeting in a cycle, a code-4
-   report followed by a late delivery, and one report for a multicast at the retry limit."
+   report followed by a late delivery, and one report for a multicast at the retry limit.
+   The multicast token after a commit that cuts every pair of a port under mixed traffic,
+   after a waiting head that a new stage-0 bypass leaves to copies, after 17-beat
+   multicasts and after a reset."
    ``test_fault_events``, "Labels from error counts with the watchdog limit 0, injection
    misroute and overflow events with their clear rules, ``OVERFLOW_EVENT``,
    ``FAULT_STATUS`` bits 0 and 1, and a threshold of 0."

@@ -178,3 +178,46 @@ def test_scoreboard_error_copies():
     board.allow_error_copies = True
     board.egress(1, 0, [9], False, True)
     assert len(board.errors) == 1
+
+
+def test_multicast_refused_whole_when_tdest_unreachable():
+    config = Config(num_ports=8, labels=[Label(stage=3, link=3, box=True)])
+    refused = expected_outcome(config, Packet(2, 0, [1], tuser=0b001))
+    assert refused.status == 2 and not refused.delivery
+    assert expected_outcome(config, Packet(3, 4, [1], tuser=0b001)).status == 2
+
+
+def test_overlength_multicast_flagged_copies_at_members():
+    outcome = expected_outcome(Config(num_ports=8), Packet(0, 4, [0] * 17, tuser=0b011))
+    assert outcome.status == 3 and outcome.error_allowed == {4, 5, 6, 7}
+
+
+def test_scoreboard_multicast_members_given_up_one_by_one():
+    board = Scoreboard(Config(num_ports=8))
+    record = board.submit(Packet(0, 4, [5], tuser=0b011))
+    board.allow_status(record, 5)
+    board.egress(4, 0, [5], multicast=True, error=False)
+    board.status(0, 5, 5)
+    board.status(0, 5, 6)
+    assert not board.errors and record.given_up == {5, 6} and not record.reported
+    board.status(0, 5, 6)
+    assert len(board.errors) == 1
+    board.egress(5, 0, [5], multicast=True, error=False)
+    assert board.late_copies == 1 and len(board.errors) == 1
+    board.egress(7, 0, [5], multicast=True, error=False)
+    assert board.drained() and len(board.errors) == 1
+
+
+def test_scoreboard_multicast_member_without_path():
+    config = Config(num_ports=8, labels=[Label(stage=3, link=3, box=True)])
+    board = Scoreboard(config)
+    record = board.submit(Packet(0, 0, [4], tuser=0b010))
+    assert record.outcome.delivery == {0} and record.outcome.given_up == {2}
+    board.egress(0, 0, [4], multicast=True, error=False)
+    assert not board.drained()
+    board.status(0, 5, 2)
+    assert board.drained() and not board.errors and record.given_up == {2}
+    board.status(0, 5, 2)
+    assert len(board.errors) == 1
+    board.egress(2, 0, [4], multicast=True, error=False)
+    assert board.late_copies == 1 and len(board.errors) == 1

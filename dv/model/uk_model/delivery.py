@@ -7,10 +7,6 @@ from . import routing
 MAX_PAYLOAD_BEATS = 16
 
 
-class ModelUndefined(Exception):
-    """The specification does not fix the outcome, so a test must not create the case."""
-
-
 @dataclass
 class Packet:
     source: int
@@ -26,24 +22,31 @@ class Outcome:
     multicast: bool = False
     status: int = 0  # ingress status code, 0 for none
     error_allowed: frozenset = frozenset()  # ports that may see an error-flagged copy
+    given_up: frozenset = frozenset()  # multicast members reported with code 5 instead
 
 
 def expected_outcome(config, packet):
     source, dest = packet.source, packet.dest
     if len(packet.payload) > MAX_PAYLOAD_BEATS:
-        # The head may already be near the egress, so a flagged partial copy is legal.
-        return Outcome(status=hdr.STATUS_OVERLENGTH, error_allowed=frozenset({dest}))
+        # The head may already be near the egress, so a flagged partial copy is legal, at
+        # every member of a multicast tree.
+        reached = {dest}
+        if packet.tuser:
+            reached |= routing.multicast_members(config, source, dest, packet.tuser)
+        return Outcome(status=hdr.STATUS_OVERLENGTH, error_allowed=frozenset(reached))
     if not config.same_partition(source, dest):
         return Outcome(status=hdr.STATUS_OUTSIDE)
     if packet.tuser == 0:
         if not routing.pair_reachable(config, source, dest):
             return Outcome(status=hdr.STATUS_UNREACHABLE)
         return Outcome(delivery=frozenset({dest}))
+    if not routing.pair_reachable(config, source, dest):
+        return Outcome(status=hdr.STATUS_UNREACHABLE)
+    # The reachable members get the packet. A member without a path, read here as one
+    # whose pair with the source is unreachable, is given up and reported with code 5.
     members = routing.multicast_members(config, source, dest, packet.tuser)
-    cut = [q for q in members if not routing.pair_reachable(config, source, q)]
-    if cut:
-        raise ModelUndefined(f"multicast from {source} with unreachable members {sorted(cut)}")
-    return Outcome(delivery=members, multicast=True)
+    cut = frozenset(q for q in members if not routing.pair_reachable(config, source, q))
+    return Outcome(delivery=members - cut, multicast=True, given_up=cut)
 
 
 @dataclass
@@ -55,6 +58,7 @@ class Record:
     status_allowed: set = field(default_factory=set)  # codes that may end it instead of delivery
     reported: int = 0  # status code it was ended with
     reported_cycle: int = None
+    given_up: set = field(default_factory=set)  # multicast members ended by their own code-5 report
 
 
 class Scoreboard:
@@ -66,6 +70,7 @@ class Scoreboard:
         self.records = []
         self.pending = defaultdict(deque)  # (source, dest) -> records in ingress order
         self.refusals = defaultdict(deque)  # source -> records expecting a status report
+        self.member_reports = defaultdict(deque)  # (source, member) -> multicasts giving it up
         self.errors = []
         self.errored_copies = []
         self.good_copies = 0
@@ -96,6 +101,8 @@ class Scoreboard:
             self.pending[(packet.source, port)].append(record)
         if outcome.status:
             self.refusals[packet.source].append(record)
+        for port in sorted(outcome.given_up):
+            self.member_reports[(packet.source, port)].append(record)
         return record
 
     # EGRESS SIDE
@@ -127,8 +134,11 @@ class Scoreboard:
                 return
         for record in self.records:
             if record.packet.source == source and record.packet.payload == payload:
-                if record.reported and port in record.outcome.delivery and port not in record.delivered:
-                    # A reported packet may still arrive once, from a copy sent before the report.
+                # A reported packet may still arrive once, from a copy sent before the report,
+                # and so may a member given up for want of a path whose data path is clean.
+                reported = record.reported or port in record.given_up | record.outcome.given_up
+                members = record.outcome.delivery | record.outcome.given_up
+                if reported and port in members and port not in record.delivered:
                     record.delivered[port] = cycle
                     self.late_copies += 1
                     self.cover["reported packet delivered later"] += 1
@@ -152,13 +162,19 @@ class Scoreboard:
     def status(self, source, code, dest, cycle=None):
         self.status_reports += 1
         self.cover[f"status code {code}"] += 1
+        expected_members = self.member_reports.get((source, dest))
+        if code == hdr.STATUS_DROPPED and expected_members:
+            record = expected_members.popleft()
+            record.given_up.add(dest)
+            self.cover["multicast member without a path given up"] += 1
+            return
         queue = self.refusals[source]
         if queue and queue[0].outcome.status == code and queue[0].packet.dest == dest:
             queue.popleft()
             return
         record = self._reportable(source, dest, code)
         if record is not None:
-            self._end_by_report(record, code, cycle)
+            self._end_by_report(record, code, cycle, dest)
             return
         if not queue:
             self.error(f"ingress {source}: unexpected status code {code} for dest {dest}")
@@ -193,6 +209,8 @@ class Scoreboard:
             packet = record.packet
             if packet.source != source or record.reported or code not in record.status_allowed:
                 continue
+            if self._member_report(record, code) and dest in record.given_up:
+                continue
             if packet.dest == dest or dest in record.outcome.delivery:
                 if record in self.pending.get((source, dest), ()):
                     return record
@@ -200,7 +218,19 @@ class Scoreboard:
                     delivered = record
         return delivered
 
-    def _end_by_report(self, record, code, cycle):
+    @staticmethod
+    def _member_report(record, code):
+        # Each member of a multicast that is given up is reported on its own, with its port.
+        return record.outcome.multicast and code == hdr.STATUS_DROPPED
+
+    def _end_by_report(self, record, code, cycle, dest):
+        if self._member_report(record, code):
+            record.given_up.add(dest)
+            self.cover["multicast member given up"] += 1
+            queue = self.pending.get((record.packet.source, dest))
+            if queue and record in queue:
+                queue.remove(record)
+            return
         record.reported = code
         record.reported_cycle = cycle
         self.cover[f"packet ended by status code {code}"] += 1
@@ -213,10 +243,12 @@ class Scoreboard:
     def missing(self):
         lost = [(pair, len(queue)) for pair, queue in self.pending.items() if queue]
         unreported = [(source, len(queue)) for source, queue in self.refusals.items() if queue]
+        unreported += [(pair, len(queue)) for pair, queue in self.member_reports.items() if queue]
         return lost, unreported
 
     def drained(self):
-        return not any(self.pending.values()) and not any(self.refusals.values())
+        return not any(self.pending.values()) and not any(self.refusals.values()) and not any(
+            self.member_reports.values())
 
     def expected_copies(self):
         return sum(len(record.outcome.delivery) for record in self.records)
@@ -225,4 +257,5 @@ class Scoreboard:
         """Drop every expectation, as a reset does."""
         self.pending.clear()
         self.refusals.clear()
+        self.member_reports.clear()
         self.records = []

@@ -13,10 +13,12 @@ from faults import (
     fault_setup,
     flit_data,
     is_valid,
+    wait_register,
     with_data,
 )
 from tb import TEST_TIMEOUT_US, field, setup, unsigned
-from uk_model import Header, Label, ack_crc6, multicast_members, pair_reachable, unicast_copy_members
+from uk_model import Config, Header, Label, ack_crc6, multicast_members, pair_reachable, unicast_copy_members
+from uk_model import select_path, tree_launched, unreachable_pairs
 from uk_model.header import STATUS_DROPPED, STATUS_OUTSIDE, STATUS_OVERLENGTH, STATUS_UNDELIVERABLE, STATUS_UNREACHABLE
 
 STAGE_M = 6
@@ -464,3 +466,202 @@ async def test_multicast_undeliverable_reported_once(dut):
                 f"second multicast to 4 and 5 as (space, seq) {others}, third multicast as "
                 f"{len(third_trees)} tree(s)")
     heads.stop()
+
+
+# MULTICAST TOKEN
+TOKEN_WAIT = 40  # cycles a multicast head is left waiting for a held token
+
+
+def random_multicast(tb, source, avoid=()):
+    """A multicast from source to a random subcube without the ports in `avoid`."""
+    while True:
+        dest = tb.random.randrange(tb.num_ports)
+        mask = tb.random.randrange(1, 1 << 6)
+        if not multicast_members(tb.config, source, dest, mask) & set(avoid):
+            return tb.random_packet(source, dest, tuser=mask)
+
+
+def multicast_round(tb, sources, avoid=()):
+    return [random_multicast(tb, source, avoid) for source in sources]
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_multicast_token_after_refused_head(dut):
+    """Every port offers mixed unicast and multicast traffic, and about 250 cycles later one
+    commit (stage-0 box bypass and a stage-1 label) cuts every pair of port 2, whose
+    multicasts are then refused with code 2 and which other multicasts give up with code 5.
+    In each of three rounds every accepted packet is delivered or reported as the model
+    allows within the drain limit, so no head that left without a tree keeps the multicast
+    token, and a multicast from each of eight ports is delivered afterwards."""
+    tb = await fault_setup(dut, seed=810)
+    tb.board.allow_error_copies = True
+    port, box = 2, 1
+    label = Label(stage=1, link=port)
+    avoid = (2 * box, 2 * box + 1)
+    per_port = max(4, 120 // tb.num_ports)
+    refused = []
+    for round_index in range(3):
+        if round_index:
+            await tb.reset(abandon=True)
+            tb.config = tb.board.config = Config(num_ports=tb.num_ports)
+            await tb.cycles(5)
+        tb.tready_probability = 0.5
+        after = tb.config.copy()
+        after.labels = [label] + [None] * 7
+        after.stage0_box_fault = 1 << box
+        cut = unreachable_pairs(after)
+        assert cut == {(s, d) for s in range(tb.num_ports) for d in range(tb.num_ports) if port in (s, d)}
+        moved = {(s, d) for s in range(tb.num_ports) for d in range(tb.num_ports)
+                 if (s, d) not in cut and select_path(tb.config, s, d) != select_path(after, s, d)}
+
+        # Every port offers, half multicasts with a random broadcast mask
+        frames = []
+        for _ in range(per_port):
+            for source in range(tb.num_ports):
+                if tb.random.random() < 0.5:
+                    frames.append(random_multicast(tb, source))
+                else:
+                    frames.append(tb.random_packet(source, tb.random.randrange(tb.num_ports)))
+        await tb.cycles(250 + tb.random.randrange(32))
+
+        # A multicast member whose path changes while the multicast is out may be given up.
+        tb.board.uncertain = {pair: (STATUS_UNREACHABLE, STATUS_DROPPED) for pair in cut}
+        tb.board.uncertain.update({pair: (STATUS_DROPPED,) for pair in moved})
+        tb.board.allow_status_for_pairs(cut, STATUS_UNREACHABLE, STATUS_DROPPED)
+        for pair in moved:
+            for record in tb.board.pending.get(pair, ()):
+                if record.outcome.multicast:
+                    tb.board.allow_status(record, STATUS_DROPPED)
+        await tb.write("SW_LABEL0", label.to_register())
+        await tb.write("STAGE0_BOX_FAULT", 1 << box)
+        await tb.write("FAULT_COMMIT", 1)
+        await wait_register(tb, "LABEL0", lambda value: value & 0xC000073F == label.to_register(), limit=3000,
+                            step=1)
+        tb.config.labels = after.labels
+        tb.config.stage0_box_fault = after.stage0_box_fault
+        tb.board.uncertain = {}
+
+        await tb.drain(limit=12000)
+        sources = [source for source in range(1, tb.num_ports, max(1, tb.num_ports // 8)) if source != port][:8]
+        last = multicast_round(tb, sources, avoid)
+        await tb.drain(limit=4000)
+        missing = [frame.ident for frame in last if set(frame.record.delivered) != set(frame.record.outcome.delivery)]
+        assert not missing, f"round {round_index}: multicasts after the commit not delivered: {missing}"
+        refused.append(sum(1 for frame in frames if frame.source == port and frame.tuser
+                           and STATUS_UNREACHABLE in (frame.record.reported, frame.record.outcome.status)))
+    tb.log.info(f"multicasts of port {port} refused per round: {refused}")
+    assert any(refused), "no multicast of port 2 was refused"
+
+
+async def hold_token(tb, holder):
+    """Send a short multicast from `holder` to itself and its neighbour and hold both egress
+    ports once its tree is out, so the holder keeps the token. Returns the held members."""
+    held = multicast_members(tb.config, holder, holder, 0b000001)
+    heads = HeadLog(tb, holder)
+
+    def hold(cycle, header):
+        if header.bcast:
+            tb.egress_hold = sum(1 << member for member in held)
+
+    heads.listeners.append(hold)
+    tb.random_packet(holder, holder, beats=2, tuser=0b000001)
+    await wait_until(tb, lambda: tb.egress_hold, 3000, f"the tree of port {holder}")
+    heads.stop()
+    return held
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_multicast_token_after_copies_only_head(dut):
+    """A multicast head waits for the token, which a multicast with stalled members holds,
+    while a commit bypasses the stage-0 box of one of its members. Its bcast bit 0 is clear
+    and tdest bit 0 differs from the source's, so it leaves with copies and no tree, and gives
+    the token up: it and a multicast from each of up to eight other ports are delivered to
+    every member within the drain limit."""
+    tb = await fault_setup(dut, seed=809)
+    tb.tready_probability = 0.5
+    source, dest, mask, box = 4, 3, 0b000010, 1
+    holder = source ^ tb.num_ports // 2
+    members = multicast_members(tb.config, source, dest, mask)
+    after = tb.config.copy()
+    after.stage0_box_fault = 1 << box
+    assert not tree_launched(after, source, dest, mask, members) and tree_launched(tb.config, source, dest, mask, members)
+
+    # A multicast with stalled members keeps the token while the head waits.
+    source_heads = HeadLog(tb, source)
+    held = await hold_token(tb, holder)
+    avoid = held | {2 * box, 2 * box + 1}
+    others = [q for q in range(tb.num_ports) if q not in avoid | {source, holder}]
+    head = tb.random_packet(source, dest, beats=4, tuser=mask)
+    waiting = multicast_round(tb, others[:: max(1, len(others) // 8)][:8], avoid)
+    await tb.cycles(TOKEN_WAIT)
+    assert not source_heads.entries, f"port {source} sent {source_heads.entries[0]} while the token was held"
+
+    # The bypass is published while the head waits, and the token comes back after it.
+    await tb.commit_faults(stage0_box_fault=1 << box, settle=60)
+    tb.egress_hold = 0
+    await tb.drain(limit=6000)
+    source_heads.stop()
+    assert set(head.record.delivered) == members, f"multicast delivered at {sorted(head.record.delivered)}"
+    trees = [header for _, header in source_heads.entries if header.bcast]
+    missing = [frame.ident for frame in waiting if set(frame.record.delivered) != set(frame.record.outcome.delivery)]
+    assert not missing, f"multicasts behind the copies not delivered: {missing}"
+    tb.log.info(f"heads of port {source}: {len(source_heads.entries)}, trees {len(trees)}")
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_multicast_token_after_overlength_head(dut):
+    """Two 17-beat multicasts, one offered while another source holds the token and one on an
+    idle partition, are each reported once with code 3, their members see at most a flagged
+    copy, and neither keeps the token: multicasts from eight other ports and from both sources
+    are delivered to every member within the drain limit."""
+    tb = await fault_setup(dut, seed=812)
+    tb.tready_probability = 0.75
+    first, second = 5, 9 % tb.num_ports | 1
+    holder = first ^ tb.num_ports // 2
+    held = await hold_token(tb, holder)
+    long_first = tb.send(first, 0, tb.payload(17, tag=first), tuser=0b000011)
+    others = [q for q in range(tb.num_ports) if q not in held | {first, second, holder}]
+    waiting = multicast_round(tb, others[:: max(1, len(others) // 4)][:4], held)
+    await tb.cycles(TOKEN_WAIT)
+    tb.egress_hold = 0
+    await tb.drain(limit=6000)
+    assert long_first.record.outcome.status == STATUS_OVERLENGTH
+
+    tb.send(second, second, tb.payload(17, tag=second), tuser=0b000110)
+    await tb.drain(limit=3000)
+    after = multicast_round(tb, others[:: max(1, len(others) // 8)][:8] + [first, second])
+    await tb.drain(limit=6000)
+    codes = [(port, code) for _, port, code, _ in tb.status_events]
+    assert sorted(codes) == sorted([(first, STATUS_OVERLENGTH), (second, STATUS_OVERLENGTH)]), f"reports {codes}"
+    missing = [frame.ident for frame in waiting + after
+               if set(frame.record.delivered) != set(frame.record.outcome.delivery)]
+    assert not missing, f"multicasts after the overlength ones not delivered: {missing}"
+    tb.log.info(f"{len(tb.board.errored_copies)} flagged copies of the two overlength multicasts")
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_multicast_token_after_reset(dut):
+    """A reset while one source holds the token with a stalled multicast and others wait for it
+    leaves no token held: after the reset a multicast from the holder, from each waiting
+    source and from four more ports is delivered to every member within the drain limit."""
+    tb = await fault_setup(dut, seed=811)
+    tb.tready_probability = 0.75
+    holder = 6 % tb.num_ports
+    held = await hold_token(tb, holder)
+    others = [q for q in range(tb.num_ports) if q not in held]
+    waiting_sources = others[:: max(1, len(others) // 4)][:4]
+    multicast_round(tb, waiting_sources, held)
+    for source in others:
+        tb.random_packet(source, tb.random.choice(others), beats=8)
+    await tb.cycles(TOKEN_WAIT)
+    assert tb.board.good_copies < tb.board.expected_copies(), "traffic ended before the reset"
+
+    await tb.reset(cycles=4, abandon=True)
+    tb.egress_hold = 0
+    sources = [holder] + waiting_sources + others[1:: max(1, len(others) // 4)][:4]
+    after = multicast_round(tb, sources)
+    await tb.drain(limit=6000)
+    missing = [frame.ident for frame in after if set(frame.record.delivered) != set(frame.record.outcome.delivery)]
+    assert not missing, f"multicasts after the reset not delivered: {missing}"
+    assert not tb.status_events, f"reports {tb.status_events}"
+

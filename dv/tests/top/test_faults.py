@@ -104,6 +104,117 @@ async def test_criterion_fail_refusals(dut):
     tb.log.info(f"{len(cut)} pairs cut, {refused} packets refused, {tb.board.good_copies} delivered")
 
 
+# STAGE-M LABELS
+REFUSAL_CYCLES = 32  # this test's own bound, because the interface note gives no refusal latency
+
+
+def pairs_touching(ports, num_ports):
+    return {(s, d) for s in range(num_ports) for d in range(num_ports) if s in ports or d in ports}
+
+
+def offer_every_pair(tb, ports, beats=2):
+    """A packet from and to each of `ports` for every other end, and returns them."""
+    frames = []
+    for port in sorted(ports):
+        for other in range(tb.num_ports):
+            frames.append(tb.random_packet(port, other, beats=beats))
+            if other != port:
+                frames.append(tb.random_packet(other, port, beats=beats))
+    return frames
+
+
+async def refused_alone(tb, source, dest):
+    """Offer one 4-beat packet at an idle ingress and return the cycles to its report."""
+    first = len(tb.status_events)
+    frame = tb.random_packet(source, dest, beats=4)
+    while frame.record is None:
+        await RisingEdge(tb.dut.clk_i)
+    while len(tb.status_events) == first:
+        if tb.cycle - frame.record.ingress_cycle > 300:
+            raise TestFailure(
+                f"{source} to {dest}: no status report within 300 cycles of the offer, "
+                f"scoreboard errors {tb.board.errors[:2]}"
+            )
+        await RisingEdge(tb.dut.clk_i)
+    cycle, port, code, reported = tb.status_events[first]
+    assert (port, code, reported) == (source, 2, dest), f"{source} to {dest}: report {tb.status_events[first]}"
+    return cycle - frame.record.ingress_cycle
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_stagem_box_label_refuses_both_ports(dut):
+    """A published stage-m box label covers both links of its box: every pair from or to
+    either of the box's two ports (bit 0 of the link free) is refused with code 2 within
+    REFUSAL_CYCLES of its offer at an idle ingress and reaches no egress, and packets of
+    other pairs are delivered."""
+    tb = await setup(dut, seed=318)
+    m = tb.config.m
+    label = Label(stage=m, link=23 & (tb.num_ports - 1), box=True)
+    ports = {label.link & ~1, label.link | 1}
+    await tb.commit_faults(labels=[label])
+    await check_labels_published(tb)
+    tb.check()
+    cut = pairs_touching(ports, tb.num_ports)
+    assert unreachable_pairs(tb.config) == cut, "model: the box label does not cut exactly the pairs of its ports"
+
+    other = 16 % tb.num_ports
+    latency = {}
+    for port in sorted(ports):
+        for pair in ((other, port), (port, other)):
+            latency[pair] = await refused_alone(tb, *pair)
+    slow = {pair: cycles for pair, cycles in latency.items() if cycles > REFUSAL_CYCLES}
+    assert not slow, f"refusals later than {REFUSAL_CYCLES} cycles after the offer: {slow}"
+
+    frames = offer_every_pair(tb, ports)
+    outside = [port for port in range(tb.num_ports) if port not in ports]
+    for source in outside:
+        tb.random_packet(source, tb.random.choice(outside), beats=4)
+    await tb.drain(limit=6000)
+    refused = [frame for frame in frames if frame.record.outcome.status == 2]
+    assert len(refused) == len(frames), "model: a packet of the box's ports is not expected to be refused"
+    codes = sorted({code for _, _, code, _ in tb.status_events})
+    expected = len(frames) + len(latency)
+    assert len(tb.status_events) == expected and codes == [2], (
+        f"{len(tb.status_events)} reports with codes {codes} for {expected} refusals")
+    assert tb.board.good_copies == len(outside), f"{tb.board.good_copies} packets delivered, expected {len(outside)}"
+    tb.log.info(f"ports {sorted(ports)}: {len(frames)} packets refused, first refusals after {latency} cycles")
+
+
+@cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
+async def test_stagem_box_and_link_labels_refuse_only_cut_pairs(dut):
+    """Stage-m labels: a box label, link labels on both links of a second box and a link
+    label on one link of a third. Every pair from or to the four ports of the first two
+    boxes is refused with code 2 and reaches no egress, CRITERION_FAIL flags the two link
+    labels, and every pair of the third box's labelled port is delivered."""
+    tb = await setup(dut, seed=319)
+    m = tb.config.m
+    full = tb.num_ports - 1
+    box = Label(stage=m, link=23 & full, box=True)
+    pair_labels = [Label(stage=m, link=10 & full), Label(stage=m, link=11 & full)]
+    single = Label(stage=m, link=40 & full)
+    await tb.commit_faults(labels=[box] + pair_labels + [single])
+    await check_labels_published(tb)
+    tb.check()
+    ports = {box.link & ~1, box.link | 1} | {label.link for label in pair_labels}
+    assert single.link not in ports and len(ports) == 4
+    cut = pairs_touching(ports, tb.num_ports)
+    assert unreachable_pairs(tb.config) == cut, "model: the labels do not cut exactly the pairs of four ports"
+    assert criterion_fail_bits(tb.config.labels, m) == 1 << criterion_index(1, 2)
+
+    frames = offer_every_pair(tb, ports | {single.link})
+    await tb.drain(limit=8000)
+    cut_frames = [frame for frame in frames if (frame.source, frame.tdest) in cut]
+    kept = [frame for frame in frames if (frame.source, frame.tdest) not in cut]
+    assert all(frame.record.outcome.status == 2 for frame in cut_frames)
+    undelivered = [(frame.source, frame.tdest) for frame in kept if frame.tdest not in frame.record.delivered]
+    assert not undelivered, f"pairs of port {single.link} not delivered: {undelivered[:8]}"
+    codes = sorted({code for _, _, code, _ in tb.status_events})
+    assert len(tb.status_events) == len(cut_frames) and codes == [2], (
+        f"{len(tb.status_events)} reports with codes {codes} for {len(cut_frames)} refusals")
+    secondary = sum(1 for frame in kept if select_path(tb.config, frame.source, frame.tdest) == SECONDARY)
+    tb.log.info(f"{len(cut_frames)} packets refused, {len(kept)} delivered, {secondary} on secondary paths")
+
+
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
 async def test_firewall_drop(dut):
     tb = await setup(dut, seed=304)
