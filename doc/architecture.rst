@@ -43,7 +43,7 @@ the same cycle from the same source, so every user sees the value of the same cy
    :header: value, source, copies, most loads of one copy
 
    "stage-m enables and stage-0 bypasses, purged links, generations, configuration", "``uk_fault_mgr``, ``uk_csr``", one per group of four ports, "36 (a stage-m enable bit, 9 in each transmitter)"
-   stage-m activity flags, ``uk_fabric``, one per group of four ports (the same register), "36 (9 in each transmitter)"
+   stage-m activity flags, "``uk_fabric``, through ``uk_fault_mgr``", one per group of four ports (the same register), "36 (9 in each transmitter)"
    published labels, ``uk_fault_mgr``, one per port, "42 (a label's stage bit)"
    "enables, bypasses, dead links, stage-m faults and generations of the fabric", "``uk_fault_mgr``", one, "about 16 (a generation bit, 9 pins in the fabric of which 7 are box inputs with 2 loads inside)"
    watchdog limit of the fabric, ``uk_csr``, "one per half stage (16 boxes)", "48 (3 in each box)"
@@ -93,6 +93,15 @@ counted, none of them has more than nine loads.
        controller needs the fault manager's condition a cycle ahead. ``PART_STATUS`` shows
        busy from the go until the result is visible (register note, Partition commands),
        and a register on busy would leave a cycle between the two.
+   * - ``fault_all_stagem_active``
+     - ``uk_fabric`` through ``uk_fault_mgr``, to the group registers
+     - The flags leave the fabric's register and pass one gate in the fault manager,
+       which clears the flag of every stage-m box that it has declared faulty, so the
+       ports see that box out of the path in the same cycle as the fabric sees its fault.
+       A register after the gate would delay every flag by a cycle, and a healthy box
+       that leaves relies on its flag falling at least one cycle before its switch cycle
+       (fabric note, Bypass). The gate drives one input of each group register, 16 at 64
+       ports (not counted on a netlist).
    * - ``inject_event``, ``eject_event``
      - ``uk_ni_tx``, ``uk_ni_rx`` and ``uk_fabric``, to ``uk_fault_mgr`` and ``uk_csr``
      - One OR gate in ``uk_min`` joins the two registered reports of each end of a port's

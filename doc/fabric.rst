@@ -43,8 +43,10 @@ the exchange path only when both are high. The sequence below keeps that pair sa
   therefore meets a box that is still in the path in cycle t+1, because the high enable
   reverts the leave, and its exchange flag from cycle t+1 holds the box as described
   below.
-* A faulty box is cut only with its enable low, which every port sees in the same cycle
-  as the fabric.
+* A faulty box is cut only with its enable low and its fault set. The ports keep its
+  enable until the fault manager publishes new labels, but they see its flag low from the
+  cycle in which the fabric sees the fault, because the fault manager clears the flags of
+  the boxes it has declared faulty on their way to the ports.
 
 ``uk_csr`` reads the fabric's registers directly and the stage-0 flags go nowhere else.
 

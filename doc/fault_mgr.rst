@@ -124,8 +124,9 @@ restart.
 Step one changes what the fabric needs before the ports may rely on it.
 
 * The dead-link marks become the new set, new and released marks alike.
-* Rising stage-m enables are raised, and faulty stage-m boxes are dropped.
-* ``fault_fabric_stagem_fault_o`` takes the new stage-m faults.
+* Rising stage-m enables are raised, for the fabric and the ports.
+* ``fault_fabric_stagem_fault_o`` takes the new stage-m faults, and the fabric's enables
+  (``fault_fabric_stagem_enable_o``) drop the faulty boxes, which the fabric cuts at once.
 * The stage-1 links into a stage-0 box about to be bypassed are marked dead, so a worm
   stuck in front of it is purged and the injection links reach a worm boundary.
 
@@ -135,15 +136,26 @@ purged links. The order matters, because a port uses a secondary path only while
 stage-m box is enabled and in the path, and a released link must be back in service
 before a port routes onto it.
 
+The ports' enables (``fault_all_stagem_enable_o``) therefore fall only in step two, with
+the labels that sent traffic through their boxes. A box declared faulty keeps its enable at
+the ports until the step two of a table update, while the fabric has already cut it. This
+unit passes the fabric's stage-m flags on to the ports (``fault_all_stagem_active_o``) with
+the flag of every box in ``fault_fabric_stagem_fault_o`` cleared, so the ports see such a
+box out of the path from the cycle in which the fabric sees its fault. The fabric's own
+flag falls only two cycles later. A pair that the published labels send through the box
+waits at its ingress, as for a box that is switching in, and is neither refused nor sent
+into the cut box. In step two it takes the path that the new labels give it, or is
+refused if it has none.
+
 A region update differs from a table update:
 
 * It publishes the published labels, purged links and bypasses again and raises no label
   event. Neither of its steps changes the dead marks or the stage-m faults.
-* Boxes outside its region keep their enables. Boxes inside are computed from the
-  published state and the stage-m faults the fabric cuts now, so a cut box is never
-  enabled. A box that a cut table update raised in step one can therefore fall in the
-  region update's step two and rise again in the next table update, and the held region
-  is not bumped for it.
+* Boxes outside its region keep their enables, and so does a box that the fabric cuts,
+  because only a table update's new labels may drop its enable at the ports. The other
+  boxes of the region are computed from the published state. A box that a cut-short
+  table update raised in step one can therefore fall in the region update's step two and
+  rise again in the next table update, and the held region is not bumped for it.
 * It bumps only ports of its region, which were drained and set to generation 0 at the
   switch, so its stale state passes at once.
 * Its cube_0 flag follows the stage-m faults the fabric cuts now.
@@ -165,9 +177,11 @@ The fault state and the configuration (``csr_all_cfg``, with the watchdog limit)
 64 transmitters, 64 receivers and 224 boxes, so ``uk_min`` registers them once more near
 each group of users: one ``uk_fault_pipe`` per group of four ports, one copy of the labels
 per port, and one for the fabric with a copy of the watchdog limit per half stage
-(Architecture, Signals between units). Every user sees a change exactly one cycle after this unit's outputs, so step one
-still reaches the fabric before step two reaches the ports. ``uk_csr`` reads this unit
-directly. Each stage resets to the reset values of what it carries, named as constants in
+(Architecture, Signals between units). Every user sees a change exactly one cycle after
+this unit's outputs, so step one still reaches the fabric before step two reaches the
+ports. The stage-m flags go from the fabric's register through one gate of this unit to
+the group registers, with no register of their own. ``uk_csr`` reads this unit directly.
+Each stage resets to the reset values of what it carries, named as constants in
 ``uk_min``, so users see the reset configuration from the first cycle after reset.
 
 * ``fabric_fault_switch_done_i`` is registered in the fabric and falls two cycles after a
@@ -199,7 +213,9 @@ partition's own state, so an unchanged partition keeps its values and its genera
 
 ``fault_fabric_stagem_fault_o[b]`` is high exactly for stage-m boxes declared faulty by
 software or by inference, and the fabric cuts only those. A box whose partition lost its
-last label is healthy and is switched out at a worm boundary.
+last label is healthy and is switched out at a worm boundary. The fabric's enables are
+the ports' enables without the boxes it cuts, so a faulty box is never enabled in the
+fabric.
 
 Generations
 ===========
@@ -268,6 +284,8 @@ The ports are specified in the interface note. These outputs belong to this unit
 
    ``fault_csr_port_fault_o``, 2 per port, "injection (bit 0) or ejection (bit 1) link at the error threshold, until a leak tick takes the count below it"
    ``fault_all_purged_o``, (m + 1) x N, "links dead without a label, published in step two, level 0 always 0"
+   ``fault_fabric_stagem_enable_o``, N/2, "stage-m enables of the fabric: those of the ports without the boxes in ``fault_fabric_stagem_fault_o``"
+   ``fault_all_stagem_active_o``, N/2, "the fabric's stage-m flags (``fabric_fault_stagem_active_i``) for the ports, low for every box in ``fault_fabric_stagem_fault_o``"
    ``fault_part_published_o``, 1, pulse once step two of the first update after a switch pulse is visible at the ports
    ``fault_part_abort_next_o``, 1, "unregistered condition of ``fault_part_abort_o``, a cycle ahead of it"
 
@@ -286,7 +304,10 @@ Checker
 * Step two comes only with switch done or after the bound, and bumps no port whose
   partition has a stale port.
 * Labels and bypasses change only in step two, enables in either step, and stage-m faults
-  only in step one. A faulty stage-m box is never enabled.
+  only in step one. A faulty stage-m box is never enabled in the fabric, and the fabric's
+  enables are the ports' without the cut boxes.
+* The ports' enables fall only in step two, and those of cut boxes only in a table
+  update's step two. A cut box's enable never rises, and its flag is low at the ports.
 * An enable that moved at the ports since the last step two covering its box changes the
   generation of port 2b in the next one, except for a move before or during a switch that
   takes in port 2b, or a port whose mask moved.
@@ -305,10 +326,13 @@ Unit test
 ``fault_smoke`` (``python dv/unit/run_units.py fault_smoke``) runs ``uk_fault_mgr`` alone at
 64 ports with its checker and without ``uk_fault_pipe``, which only the top-level tests
 exercise. A Python stand-in for the fabric lowers switch done for six cycles after every
-enable or bypass change, one cycle after it leaves the unit. Expected enables, bypasses,
-cube_0 flags and criterion bits come from the reference model, with the purge rule for
-stage-m enables added by the testbench, and expected labels and generations from the rules
-above.
+change of the fabric's enables, stage-m faults or bypasses, one cycle after it leaves the
+unit, and raises a stage-m flag once the fabric's enable has been high for six cycles.
+Expected enables, bypasses, cube_0 flags and criterion bits come from the reference model,
+with the purge rule for stage-m enables added by the testbench, and expected labels and
+generations from the rules above. Whether a pair is sent, waits or is refused under the
+state at the ports follows the Routing and Ingress rules of the interface note, on the
+reference model's path functions.
 
 .. csv-table::
    :header: test, covers
@@ -323,6 +347,8 @@ above.
    ``test_port_links``, "port counters, status bits, no label, leak"
    ``test_stale_defers_bump``, "a bump waits for a stale port of its partition, another partition does not"
    ``test_stagem_fault_output``, "declared stage-m fault cut, healthy boxes dropped after a clear are not"
+   ``test_cut_box_held_at_ports``, "a box cut while a label sends pairs through it keeps its enable at the ports with its flag low until the label goes, and no pair reachable before and after is refused or sent through it in between"
+   ``test_cut_box_kept_by_region_update``, "the same across a region update of the cut box's half that is published while the table update waits"
    ``test_partition_commands``, "abort only for a label inside the region, generations realigned, enables recomputed"
    ``test_random_tables``, 25 random software tables over five partitions against the model
    ``test_update_latency``, the edge counts above and of the published pulse
@@ -337,4 +363,4 @@ above.
    ``test_switch_pulse_ignores_other_partition``, "the region update case above, pulse after the 13th edge while the other half waits"
    ``test_purge_released_on_commit``, "a full table purges again in the same step two with no bump, a freed slot labels the link with one bump per partition"
    ``test_enable_rise_and_fall_bumps``, "a force committed and cleared while switch done is low bumps the upper half once"
-   ``test_enable_dip_bumps``, "an enable raised and dropped back to its published value still bumps its partition"
+   ``test_enable_dip_bumps``, "an enable raised in step one whose box a later step one cuts still bumps its partition"

@@ -166,7 +166,10 @@ switched into the path is not refused. Its packet waits at the ingress until the
 the path, and later packets of the same ingress wait behind it. A source learns that the
 box is in the path from the fabric's flag, one cycle after the fabric has set it, and a
 box that leaves drops its flag at least one cycle before it can no longer return, so a
-head on the exchange path always finds its box (fabric note, Bypass).
+head on the exchange path always finds its box (fabric note, Bypass). A stage-m box that
+a fault update declares faulty is cut from the path in the update's first step but stays
+enabled at the ports until its second step, so a packet that waits for that box is sent or
+refused under the labels of the second step.
 
 .. list-table:: Ingress status codes
    :header-rows: 1

@@ -36,6 +36,7 @@ module uk_fault_mgr
     input uk_link_event_t [NumPorts-1:0]               rx_fault_event_i,
     input uk_link_event_t [NumPorts-1:0]               tx_fault_event_i,
     input logic                                        fabric_fault_switch_done_i,
+    input logic           [NumBoxes-1:0]               fabric_fault_stagem_active_i,
 
     // Heads of the previous generation still held, per port label
     input logic [NumPorts-1:0] fabric_fault_stale_i,
@@ -45,10 +46,12 @@ module uk_fault_mgr
     // PUBLICATION
     output uk_label_t [NumLabels-1:0]               fault_all_labels_o,
     output logic      [ NumBoxes-1:0]               fault_all_stagem_enable_o,
+    output logic      [ NumBoxes-1:0]               fault_all_stagem_active_o,     // cut boxes low
     output logic      [ NumBoxes-1:0]               fault_all_stage0_bypass_o,
     output logic      [ NumPorts-1:0][GenWidth-1:0] fault_all_gen_o,
     output logic      [   LogPorts:0][NumPorts-1:0] fault_all_purged_o,
     output logic      [   LogPorts:0][NumPorts-1:0] fault_fabric_dead_o,
+    output logic      [ NumBoxes-1:0]               fault_fabric_stagem_enable_o,
     output logic      [ NumBoxes-1:0]               fault_fabric_stagem_fault_o,
 
     // STATUS
@@ -321,7 +324,8 @@ module uk_fault_mgr
   // Stage-m box b follows the partition of port 2b, which also holds port 2b+1. The
   // enables are a function of each partition's own labels, purged links and bypasses, so
   // a partition in which none of these and no mask changed keeps its values. A region
-  // update recomputes only the boxes of its region.
+  // update recomputes only the boxes of its region. It keeps a box that the fabric cuts,
+  // because the ports' enable of such a box falls only with the labels.
   logic [NumPorts-1:0] port_label_here;
   logic [NumPorts-1:0] port_stage0_fault;
   logic [NumPorts-1:0] port_stagem_fault;
@@ -353,7 +357,7 @@ module uk_fault_mgr
 
   always_comb begin
     for (int unsigned box = 0; box < NumBoxes; box++) begin
-      if (region_update && !snap_region[2*box]) begin
+      if (region_update && (!snap_region[2*box] || snap_stagem_fault_q[box])) begin
         calc_enable_d[box] = fault_all_stagem_enable_o[box];
       end else begin
         calc_enable_d[box] = !snap_stagem_fault_q[box] &&
@@ -396,8 +400,8 @@ module uk_fault_mgr
   // A partition is bumped when a label that lies in it, or an enable or bypass of one of
   // its boxes, changes. An enable counts as changed when it differs from its last
   // published value, or when a step one moved it since then. Step one of an update that
-  // was restarted may have raised or dropped it, and the transmitters choose their path
-  // again only on a bump, also when step two returns the enable to its published value.
+  // was restarted may have raised it, and the transmitters choose their path again only
+  // on a bump, also when step two returns the enable to its published value.
   logic [ NumBoxes-1:0] enable_moved_q;  // moved by a step one since published or switched
   logic [NumLabels-1:0] label_changed;
   logic [ NumPorts-1:0] port_label_touched;
@@ -459,7 +463,7 @@ module uk_fault_mgr
   logic [NumBoxes-1:0] prepare_enable;
 
   assign new_stage0_fault = snap_stage0_fault_q & ~fault_all_stage0_bypass_o;
-  assign prepare_enable   = (fault_all_stagem_enable_o | calc_enable_q) & ~snap_stagem_fault_q;
+  assign prepare_enable   = fault_all_stagem_enable_o | calc_enable_q;
 
   always_comb begin
     prepare_dead = calc_dead_q;
@@ -480,17 +484,34 @@ module uk_fault_mgr
     end
   end
 
-  // STEP TWO: LABELS, PURGED LINKS, BYPASSES AND GENERATIONS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_all_stagem_enable_o <= '0;
-    end else if (prepare) begin
-      fault_all_stagem_enable_o <= prepare_enable;
-    end else if (publish) begin
-      fault_all_stagem_enable_o <= calc_enable_q;
+  // STAGE-M ENABLES AND FLAGS
+  // The ports' enables only rise in step one and fall in step two, with the labels. A box
+  // declared faulty is dropped from the fabric's enables and cut in step one, while its
+  // ports keep the enable until step two. Its flag is cleared on the way to the ports from
+  // the cycle in which the fabric sees the fault, so its ports wait for it instead of
+  // refusing a pair that the old labels send through it, and send nothing into it.
+  logic [NumBoxes-1:0] stagem_enable_next;
+
+  always_comb begin
+    stagem_enable_next = calc_enable_q;
+    if (prepare) begin
+      stagem_enable_next = prepare_enable;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_all_stagem_enable_o    <= '0;
+      fault_fabric_stagem_enable_o <= '0;
+    end else if (prepare || publish) begin
+      fault_all_stagem_enable_o    <= stagem_enable_next;
+      fault_fabric_stagem_enable_o <= stagem_enable_next & ~snap_stagem_fault_q;
+    end
+  end
+
+  assign fault_all_stagem_active_o = fabric_fault_stagem_active_i & ~fault_fabric_stagem_fault_o;
+
+  // STEP TWO: LABELS, PURGED LINKS, BYPASSES AND GENERATIONS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_all_labels_o        <= '0;

@@ -122,10 +122,12 @@ module uk_min
   logic                                 csr_fault_stagem_force;
   uk_label_t [NumLabels-1:0]            fault_all_labels;
   logic [NumBoxes-1:0]                  fault_all_stagem_enable;
+  logic [NumBoxes-1:0]                  fault_all_stagem_active;
   logic [NumBoxes-1:0]                  fault_all_stage0_bypass;
   logic [NumPorts-1:0][GenWidth-1:0]    fault_all_gen;
   logic [LogPorts:0][NumPorts-1:0]      fault_all_purged;
   logic [LogPorts:0][NumPorts-1:0]      fault_fabric_dead;
+  logic [NumBoxes-1:0]                  fault_fabric_stagem_enable;
   logic [NumBoxes-1:0]                  fault_fabric_stagem_fault;
   logic [NumLabels*(NumLabels-1)/2-1:0] fault_csr_criterion_fail;
   logic                                 fault_csr_cube0_lost;
@@ -152,8 +154,8 @@ module uk_min
   // port and one register for the fabric, whose watchdog limit has a copy per half
   // stage. The fault manager counts this cycle in its waits. The registers read the
   // outputs of the fault manager and the register block, and the group registers also
-  // carry the fabric's stage-m activity flags. The copies keep every register below 64
-  // loads in the units it feeds.
+  // carry the fabric's stage-m activity flags as the fault manager passes them on. The
+  // copies keep every register below 64 loads in the units it feeds.
   typedef struct packed {
     logic      [NumBoxes-1:0]                  stagem_enable;
     logic      [NumBoxes-1:0]                  stagem_active;
@@ -202,7 +204,7 @@ module uk_min
 
   for (genvar group = 0; group < NumGroups; group++) begin : g_group
     assign group_state[group].stagem_enable = fault_all_stagem_enable;
-    assign group_state[group].stagem_active = fabric_all_stagem_active;
+    assign group_state[group].stagem_active = fault_all_stagem_active;
     assign group_state[group].stage0_bypass = fault_all_stage0_bypass;
     assign group_state[group].purged        = fault_all_purged;
     assign group_state[group].gen           = fault_all_gen[group*GroupPorts+:GroupPorts];
@@ -232,7 +234,7 @@ module uk_min
     );
   end
 
-  assign fabric_state.stagem_enable  = fault_all_stagem_enable;
+  assign fabric_state.stagem_enable  = fault_fabric_stagem_enable;
   assign fabric_state.stage0_bypass  = fault_all_stage0_bypass;
   assign fabric_state.dead           = fault_fabric_dead;
   assign fabric_state.stagem_fault   = fault_fabric_stagem_fault;
@@ -404,12 +406,15 @@ module uk_min
       .tx_fault_stale_i          (tx_fault_stale),
       .rx_fault_stale_i          (rx_fault_stale),
       .fabric_fault_switch_done_i(fabric_fault_switch_done),
+      .fabric_fault_stagem_active_i(fabric_all_stagem_active),
       .fault_all_labels_o        (fault_all_labels),
       .fault_all_stagem_enable_o (fault_all_stagem_enable),
+      .fault_all_stagem_active_o (fault_all_stagem_active),
       .fault_all_stage0_bypass_o (fault_all_stage0_bypass),
       .fault_all_gen_o           (fault_all_gen),
       .fault_all_purged_o        (fault_all_purged),
       .fault_fabric_dead_o       (fault_fabric_dead),
+      .fault_fabric_stagem_enable_o(fault_fabric_stagem_enable),
       .fault_fabric_stagem_fault_o(fault_fabric_stagem_fault),
       .fault_csr_criterion_fail_o(fault_csr_criterion_fail),
       .fault_csr_cube0_lost_o    (fault_csr_cube0_lost),

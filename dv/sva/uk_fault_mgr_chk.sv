@@ -37,6 +37,9 @@ module uk_fault_mgr_chk
     input logic      [ NumBoxes-1:0]                snap_stage0_fault_q,
     input uk_label_t [NumLabels-1:0]                fault_all_labels_o,
     input logic      [ NumBoxes-1:0]                fault_all_stagem_enable_o,
+    input logic      [ NumBoxes-1:0]                fault_all_stagem_active_o,
+    input logic      [ NumBoxes-1:0]                fabric_fault_stagem_active_i,
+    input logic      [ NumBoxes-1:0]                fault_fabric_stagem_enable_o,
     input logic      [ NumBoxes-1:0]                fault_all_stage0_bypass_o,
     input logic      [ NumPorts-1:0][ GenWidth-1:0] fault_all_gen_o,
     input logic      [   LogPorts:0][ NumPorts-1:0] fault_all_purged_o,
@@ -349,7 +352,47 @@ module uk_fault_mgr_chk
 
   // BOXES
   a_faulty_stagem_not_enabled :
-  assert property ((fault_fabric_stagem_fault_o & fault_all_stagem_enable_o) == '0);
+  assert property ((fault_fabric_stagem_fault_o & fault_fabric_stagem_enable_o) == '0);
+  a_fabric_enable_follows_ports :
+  assert property (fault_fabric_stagem_enable_o ==
+      (fault_all_stagem_enable_o & ~fault_fabric_stagem_fault_o));
+
+  // ENABLES KEPT FOR THE LABELS
+  // A pair that the published labels send through a stage-m box must not lose that box
+  // at the ports before the labels change, so the ports' enables fall only in step two.
+  // A box that the fabric cuts keeps its enable at the ports until a table update
+  // publishes new labels, and its ports see it out of the path meanwhile.
+  logic [NumBoxes-1:0] enable_fell;
+  logic [NumBoxes-1:0] enable_rose;
+  logic [NumBoxes-1:0] cut_last_q;
+  logic                publish_last_q;
+  logic                table_publish_last_q;
+
+  assign enable_fell = enable_last_q & ~fault_all_stagem_enable_o;
+  assign enable_rose = ~enable_last_q & fault_all_stagem_enable_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_last_q           <= '0;
+      publish_last_q       <= 1'b0;
+      table_publish_last_q <= 1'b0;
+    end else begin
+      cut_last_q           <= fault_fabric_stagem_fault_o;
+      publish_last_q       <= publish;
+      table_publish_last_q <= publish && !region_update_q;
+    end
+  end
+
+  a_port_enable_falls_on_publish :
+  assert property ((enable_fell != '0) |-> publish_last_q);
+  a_cut_enable_falls_with_labels :
+  assert property (((enable_fell & cut_last_q) != '0) |-> table_publish_last_q);
+  a_cut_enable_never_rises :
+  assert property ((enable_rose & fault_fabric_stagem_fault_o) == '0);
+  a_cut_not_active_at_ports :
+  assert property (fault_all_stagem_active_o ==
+      (fabric_fault_stagem_active_i & ~fault_fabric_stagem_fault_o));
+
   a_bypass_from_table :
   assert property ($past(publish) |-> fault_all_stage0_bypass_o == $past(snap_stage0_fault_q));
 

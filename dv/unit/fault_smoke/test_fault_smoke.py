@@ -15,7 +15,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 sys.path.insert(0, os.environ.get("UK_MODEL_PATH", os.path.join(os.path.dirname(__file__),
                                                                 "..", "..", "model")))
-from uk_model import Config, Label, criterion_fail_bits  # noqa: E402
+from uk_model import (  # noqa: E402
+    SECONDARY, Config, Label, criterion_fail_bits, pair_reachable, select_path)
+from uk_model.routing import path_clean, stage_link  # noqa: E402
 
 NUM_PORTS = 64
 M = 6
@@ -83,7 +85,7 @@ class Bench:
                      "part_fault_region_valid_i", "part_fault_region_base_i",
                      "part_fault_region_mask_i", "part_fault_switch_i", "fabric_fault_event_i",
                      "rx_fault_event_i", "tx_fault_event_i", "fabric_fault_stale_i",
-                     "tx_fault_stale_i", "rx_fault_stale_i"):
+                     "tx_fault_stale_i", "rx_fault_stale_i", "fabric_fault_stagem_active_i"):
             getattr(dut, name).value = 0
         dut.fabric_fault_switch_done_i.value = 1
         dut.csr_fault_cfg_i.value = cfg_word(threshold, leak)
@@ -112,21 +114,35 @@ class Bench:
                 self.pulses.append(self.cycle)
 
     async def switch_model(self):
-        """Fabric stand-in: switch done drops for a while after any enable or bypass change.
-        Like the fabric behind its register stage, it sees a change one cycle late."""
+        """Fabric stand-in: switch done drops for a while after any change of the fabric's
+        enables, stage-m faults or bypasses. Like the fabric behind its register stage, it
+        sees a change one cycle late. A stage-m flag rises once the box has been enabled
+        for the switch delay and falls in the cycle after the fabric sees the enable fall,
+        from a register as in the fabric."""
         dut = self.dut
         last = None
         low = 0
+        enabled_for = [0] * NUM_BOXES
+        flags = [0, 0]  # flags seen by the fabric's register, one cycle apart
         while True:
             await RisingEdge(dut.clk_i)
             dut.fabric_fault_switch_done_i.value = int(low == 0 and not self.switch_hold)
+            dut.fabric_fault_stagem_active_i.value = flags[0]
             await ReadOnly()
-            targets = (value(dut.fault_all_stagem_enable_o), value(dut.fault_all_stage0_bypass_o))
+            enables = value(dut.fault_fabric_stagem_enable_o)
+            targets = (enables, value(dut.fault_fabric_stagem_fault_o),
+                       value(dut.fault_all_stage0_bypass_o))
             if last is not None and targets != last:
                 low = self.switch_delay
             elif low:
                 low -= 1
             last = targets
+            next_flags = 0
+            for box in range(NUM_BOXES):
+                enabled_for[box] = enabled_for[box] + 1 if enables >> box & 1 else 0
+                if enabled_for[box] > self.switch_delay:
+                    next_flags |= 1 << box
+            flags = [flags[1], next_flags]
 
     # STIMULUS
     async def events(self, links, kind="parity", signal="fabric_fault_event_i"):
@@ -203,6 +219,12 @@ class Bench:
     def enables(self):
         return value(self.dut.fault_all_stagem_enable_o)
 
+    def fabric_enables(self):
+        return value(self.dut.fault_fabric_stagem_enable_o)
+
+    def port_flags(self):
+        return value(self.dut.fault_all_stagem_active_o)
+
     def bypasses(self):
         return value(self.dut.fault_all_stage0_bypass_o)
 
@@ -268,12 +290,41 @@ def check_published(bench, config, gens=None, purged=()):
     enables = expected_enables(config, purged)
     assert bench.enables() == enables, \
         f"enables {bench.enables():08x} expected {enables:08x}"
+    assert bench.fabric_enables() == enables, \
+        f"fabric enables {bench.fabric_enables():08x} expected {enables:08x}"
     assert bench.bypasses() == config.stage0_bypass_mask(), \
         f"bypasses {bench.bypasses():08x} expected {config.stage0_bypass_mask():08x}"
     assert bench.stagem_faults() == config.stagem_box_fault
     assert value(bench.dut.fault_csr_cube0_lost_o) == int(config.cube0_lost())
     if gens is not None:
         assert bench.gens() == gens, f"generations {bench.gens()} expected {gens}"
+
+
+def port_view(labels, enables, flags, bypasses, source, dest):
+    """What the ingress of a source does with a unicast under the state that its port sees,
+    by the Routing and Ingress rules of the interface note: "send", "wait" while a clean
+    path in either direction needs an enabled stage-m box that is not in the path, or
+    "refuse". Also returns the stage-m boxes whose exchange a sent pair takes."""
+    held = [label for label in labels if label is not None]
+
+    def direction(start, end):
+        for secondary in (False, True):
+            if bypasses >> (end >> 1) & 1 and stage_link(start, end, 1, M, secondary) != end:
+                continue
+            if not path_clean(start, end, M, held, secondary):
+                continue
+            if not secondary:
+                return "primary"
+            if enables >> (start >> 1) & 1:
+                return "secondary" if flags >> (start >> 1) & 1 else "wait"
+        return None
+
+    ways = ((source, direction(source, dest)), (dest, direction(dest, source)))
+    if any(way is None for _, way in ways):
+        return "refuse", set()
+    if any(way == "wait" for _, way in ways):
+        return "wait", set()
+    return "send", {start >> 1 for start, way in ways if way == "secondary"}
 
 
 # TESTS
@@ -546,6 +597,156 @@ async def test_stagem_fault_output(dut):
     await bench.settle()
     check_published(bench, model_config([], stagem=1 << 3), gens=[2] * NUM_PORTS)
     assert bench.enables() == 0 and bench.stagem_faults() == 1 << 3
+
+
+class PortWatch:
+    """Follows the state that the ports see, cycle by cycle, for pairs reachable before and
+    after an update, and notes refusals, waits and pairs sent through a cut stage-m box."""
+
+    def __init__(self, bench, pairs, box):
+        self.bench = bench
+        self.pairs = pairs
+        self.box = box
+        self.refused = set()
+        self.waiting = set()
+        self.into_cut = set()
+        self.cut_with_old_labels = False
+        self.label_cycle = None
+        self.enable_cycle = None
+        self.last = None
+
+    def sample(self):
+        bench = self.bench
+        state = (bench.labels(), bench.enables(), bench.port_flags(), bench.bypasses(),
+                 bench.stagem_faults())
+        if state == self.last:
+            return
+        if self.last is not None and state[0] != self.last[0]:
+            self.label_cycle = bench.cycle
+        if self.last is not None and (self.last[1] & ~state[1]) >> self.box & 1:
+            self.enable_cycle = bench.cycle
+        if state[4] >> self.box & 1 and state[1] >> self.box & 1:
+            self.cut_with_old_labels = True
+            assert not bench.fabric_enables() >> self.box & 1
+        self.last = state
+        labels, enables, flags, bypasses, cut = state
+        for start, end in self.pairs:
+            verdict, boxes = port_view(labels, enables, flags, bypasses, start, end)
+            if verdict == "refuse":
+                self.refused.add((start, end))
+            elif verdict == "wait":
+                self.waiting.add((start, end))
+            elif any(cut >> through & 1 for through in boxes):
+                self.into_cut.add((start, end))
+
+    def check(self, pair):
+        assert not self.refused, \
+            f"{len(self.refused)} pairs refused, for example {sorted(self.refused)[:4]}"
+        assert not self.into_cut, f"sent through the cut box: {sorted(self.into_cut)[:4]}"
+        assert self.cut_with_old_labels, "the box was not cut while the ports kept its enable"
+        assert pair in self.waiting
+        assert self.label_cycle is not None and self.enable_cycle == self.label_cycle, \
+            (self.label_cycle, self.enable_cycle)
+
+
+def steady_pairs(before, after):
+    """Pairs of one partition in both configurations, reachable in both."""
+    return [(start, end) for start in range(NUM_PORTS) for end in range(NUM_PORTS)
+            if before.same_partition(start, end) and after.same_partition(start, end)
+            and pair_reachable(before, start, end) and pair_reachable(after, start, end)]
+
+
+@cocotb.test()
+async def test_cut_box_held_at_ports(dut):
+    """A stage-m box declared faulty while a label sends pairs through it is cut by the
+    fabric in step one, but keeps its enable at the ports, with its flag low, until the
+    label goes in step two. No pair that is reachable before and after the commit is
+    refused in between, and none is sent through the cut box."""
+    bench = Bench(dut)
+    await bench.start()
+    source, dest = 34, 41
+    box = source >> 1
+    before = model_config([Label(3, 42)])  # stage-3 link of the primary path of 34 to 41
+    after = model_config([], stagem=1 << box)
+    assert select_path(before, source, dest) == SECONDARY
+    watch = PortWatch(bench, steady_pairs(before, after), box)
+    assert (source, dest) in watch.pairs
+
+    bench.sw_labels[0] = Label(3, 42)
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, before, gens=[1] * NUM_PORTS)
+    assert bench.port_flags() == bench.enables()
+
+    bench.switch_hold = True
+    bench.sw_labels[0] = None
+    bench.sw_stagem = 1 << box
+    await bench.commit()
+    for cycle in range(SETTLE + 40):
+        if cycle == 40:
+            bench.switch_hold = False
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        watch.sample()
+    watch.check((source, dest))
+    check_published(bench, after, gens=[2] * NUM_PORTS)
+
+
+@cocotb.test()
+async def test_cut_box_kept_by_region_update(dut):
+    """A table update that cuts a stage-m box and removes the label that sent pairs through
+    it waits for a stale port of the other half. A switch of the box's own half meanwhile
+    runs a region update, which keeps the cut box's enable at the ports, so its pairs wait
+    until the table update publishes the new labels."""
+    bench = Bench(dut)
+    await bench.start()
+    masks = [0x1F] * NUM_PORTS
+    await RisingEdge(dut.clk_i)
+    bench.set_masks(masks)
+    await bench.settle()
+    source, dest = 2, 9
+    box = source >> 1
+    before = model_config([Label(3, 10)], masks=masks)  # stage-3 link of the primary path
+    after = model_config([None, Label(2, 45)], stagem=1 << box, masks=masks)
+    assert select_path(before, source, dest) == SECONDARY
+    watch = PortWatch(bench, steady_pairs(before, after), box)
+    assert (source, dest) in watch.pairs
+
+    bench.sw_labels[0] = Label(3, 10)
+    await bench.commit()
+    await bench.settle()
+    check_published(bench, before, gens=[1] * 32 + [0] * 32)
+
+    # the upper half gets a label too, and port 40 holds a head of its generation
+    await bench.drive("rx_fault_stale_i", 1 << 40)
+    bench.sw_labels[0] = None
+    bench.sw_labels[1] = Label(2, 45)
+    bench.sw_stagem = 1 << box
+    await bench.commit()
+    for _ in range(40):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        watch.sample()
+    assert bench.labels()[0] == Label(3, 10) and bench.stagem_faults() == 1 << box
+
+    # same masks on the lower half: the region update is published on its own
+    await bench.switch(0, 0x1F, masks)
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        watch.sample()
+    assert len(bench.pulses) == 1
+    assert bench.labels()[0] == Label(3, 10)
+    assert bench.enables() >> box & 1, "the region update dropped the cut box at the ports"
+    assert not bench.port_flags() >> box & 1
+
+    await bench.drive("rx_fault_stale_i", 0)
+    for _ in range(SETTLE):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        watch.sample()
+    watch.check((source, dest))
+    check_published(bench, after, gens=[1] * NUM_PORTS)
 
 
 @cocotb.test()
@@ -1028,7 +1229,8 @@ async def test_purge_released_on_commit(dut):
 async def test_switch_pulse_ignores_other_partition(dut):
     """The pulse after a switch of the lower half does not wait for a stale port of the
     upper half, whose own update is pending behind it. The pending update's dead marks
-    and stage-m cut stay as sent, and it is published once the stale head leaves."""
+    and stage-m cut stay as sent, the cut box keeps its enable at the ports, and the update
+    is published once the stale head leaves."""
     bench = Bench(dut)
     await bench.start()
     masks = [0x1F] * NUM_PORTS
@@ -1051,7 +1253,8 @@ async def test_switch_pulse_ignores_other_partition(dut):
     await bench.settle()
     cut_enables = first.stagem_enable_mask() & ~(1 << 20)
     assert bench.dead() == expected_dead([Label(3, 40), Label(2, 45)])
-    assert bench.stagem_faults() == 1 << 20 and bench.enables() == cut_enables
+    assert bench.stagem_faults() == 1 << 20 and bench.fabric_enables() == cut_enables
+    assert bench.enables() == first.stagem_enable_mask()
     assert bench.labels() == [Label(3, 40)] + [None] * (NUM_LABELS - 1) and bench.gens() == [0] * 32 + [1] * 32
 
     # the lower half splits into quarters: its pulse comes as from an idle unit
@@ -1063,7 +1266,8 @@ async def test_switch_pulse_ignores_other_partition(dut):
     assert [cycle - sampled + 1 for cycle in bench.pulses] == [PUBLISHED_EDGES], bench.pulses
     assert bench.labels() == [Label(3, 40)] + [None] * (NUM_LABELS - 1) and bench.gens() == [0] * 32 + [1] * 32
     assert bench.dead() == expected_dead([Label(3, 40), Label(2, 45)])
-    assert bench.stagem_faults() == 1 << 20 and bench.enables() == cut_enables
+    assert bench.stagem_faults() == 1 << 20 and bench.fabric_enables() == cut_enables
+    assert bench.enables() == first.stagem_enable_mask()
 
     # the stale head leaves: the pending change goes out with one bump of the upper half
     await bench.drive("rx_fault_stale_i", 0)
@@ -1108,9 +1312,9 @@ async def test_enable_rise_and_fall_bumps(dut):
 
 @cocotb.test()
 async def test_enable_dip_bumps(dut):
-    """An enable raised by one step one and dropped by a later step one for a stage-m
-    fault bumps its partition, although it is back at its published value before step
-    two is computed."""
+    """An enable raised by one step one, whose box a later step one cuts for a stage-m
+    fault, bumps its partition, although the box ends at its published value. The fabric
+    drops the box in that step one and the ports in step two."""
     bench = Bench(dut)
     await bench.start()
     masks = [0x1F] * 32 + [0x01] * 32  # box 20 alone in partition {40, 41}
@@ -1128,7 +1332,8 @@ async def test_enable_dip_bumps(dut):
     bench.sw_stagem = 1 << 20
     await bench.commit()
     await bench.settle(20)
-    assert bench.enables() == ((1 << NUM_BOXES) - 1) & ~(1 << 20)
+    assert bench.fabric_enables() == ((1 << NUM_BOXES) - 1) & ~(1 << 20)
+    assert bench.enables() == (1 << NUM_BOXES) - 1
     assert bench.stagem_faults() == 1 << 20
 
     bench.force = 0
