@@ -116,14 +116,29 @@ Dead links
 ==========
 
 ``fault_fabric_dead_i[i][j]`` (i = 1 to m) makes the sender of stage-i output link j purge
-and its receiver abort and ignore it. Level m is the multiplexer output, so it also cuts
-the injection link behind a bypassed stage-m box. Level 0 is unused.
+and its receiver abort and ignore it. Level 0 is unused.
 
 A dead receiver flushes without returning credits and the purging sender may still send it
 an aborted tail, so the sender's counters are short when the mark clears. The sender is
 held in resync from the cycle after the mark falls until the receiver has reported both
 FIFOs empty, with no flit on the link, for two cycles, and then loads both counters full.
-Behind a bypassed stage-m box the sender is the port (``fabric_tx_resync_o``).
+
+Level m is the multiplexer output, so behind a bypassed stage-m box the sender of level-m
+link p is port p, which has no purge of its own. The multiplexer purges for it:
+
+* Every flit the port sends while the mark is set is dropped at the multiplexer and never
+  reaches the stage m-1 input. Its credit is returned in the next cycle, and the response
+  reports both FIFOs empty and nothing blocked. A worm therefore ends at the port's own
+  rate and the port's watchdog does not expire.
+* The stage m-1 input flushes the flits it held when the mark rises, without credits. The
+  port is held in resync (``fabric_tx_resync_o``) from the cycle after the rise until that
+  input has held nothing, with no flit on the injection link or the level-m link, for two
+  cycles. A box that leaves the path while the mark is set starts the same wait.
+* When the mark falls the port is held in resync like any other sender.
+
+A stage-m box enabled together with the mark therefore switches in once the flush and the
+rest of the port's open worm are done, and the worms purged meanwhile are delivered again
+by retransmission.
 
 Limits
 ======
@@ -236,6 +251,9 @@ so the box stays a separate Verilator block. It asserts the following.
 * On injection links, the same with the port counter taken as the depth less flits sent
   plus credits seen since the last resync, and on ejection links an empty port FIFO when
   the sender has every credit home.
+* Behind a bypassed stage-m box with a dead level-m link, each flit of the port gets its
+  credit back in the next cycle with both FIFOs reported empty, no flit of the port
+  reaches the dead link, and the port is in resync in the cycle after the mark rises.
 * A head leaving a forced stage-i box keeps link bit i equal to its source bit i.
 * A box enters only with no worm open on its senders, a receiver of a dead box gets an
   aborted tail before the new sender is connected, no other flit reaches a cut link, and
@@ -288,7 +306,8 @@ Each acknowledgment is made unique through header fields that no box reads.
    ``previous_generation_presence``, stale bits checked both ways across a bump against a per-cycle model
    ``overflow_event_on_full_fifo``, a flit forced into a full FIFO is reported once as a link event and in the box status
    ``dead_link_purge_and_return``, "stage-2 link 0 dead under traffic, then returned with its sender full"
-   ``dead_level_m_link_behind_bypass``, "level-m link 0 dead behind a bypassed box with four flits queued, port 0 in resync until the input is quiet"
+   ``dead_level_m_link_behind_bypass``, "level-m link 0 dead behind a bypassed box with four flits queued, cleared while port 0 streams into the purge, port 0 in resync until the input is quiet"
+   ``inject_into_dead_level_m_link``, "level-m links 0 and 1 dead under traffic behind a bypassed box with port 0 or 1 inside a worm, its worms ended and its credits full within 120 cycles, box 0 enabled with the first mark and in the path within 64 cycles, no link event"
    ``port_link_events``, "injection parity, misroute and overflow and the ejection watchdog, with the boxes in the path and bypassed, each reported once, the watchdog period from the limit copy of the sender's stage and group"
    ``exchange_head_around_healthy_leave``, "exchange heads committed one to three cycles before the enable fall and held zero to seven cycles, delivered with no misroute"
    ``healthy_leave_keeps_switch_done``, "leaves stuck behind a stopped port 45 keep switch done high while the other half enters"

@@ -354,11 +354,20 @@ module uk_fabric
   end
 
   // STAGE-M MULTIPLEXERS
-  // The port's resync is rebuilt from the next states of the sequencer and the dead-link
-  // return, so it leaves the fabric from a register with the timing of those registers.
-  logic [NumBoxes-1:0] stagem_in_path_next;
-  logic [NumBoxes-1:0] stagem_resync_next;
-  logic [NumPorts-1:0] inject_resync_q;
+  // The port's resync is rebuilt from the next states of the sequencer, the dead-link
+  // return and the flush, so it leaves the fabric from a register with the timing of
+  // those registers.
+  logic [NumBoxes-1:0]             stagem_in_path_next;
+  logic [NumBoxes-1:0]             stagem_resync_next;
+  logic [NumPorts-1:0]             inject_resync_q;
+
+  // Dead level-m link behind a bypassed box
+  logic [NumPorts-1:0]             inject_purge;
+  logic [NumPorts-1:0][NumVcs-1:0] purge_credit_q;
+  // Only the bound checker reads the flush state, which the port's resync register holds.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumPorts-1:0]             flush_resync;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar box = 0; box < NumBoxes; box++) begin : g_stagem
     logic [1:0][NumVcs-1:0] upstream_drained;
@@ -385,6 +394,61 @@ module uk_fabric
       assign downstream_data_idle[side] = link_rsp[StageM][Port].empty[VcData] &&
           !link_flit[StageM][Port].valid;
 
+      // Purge
+      // Behind a bypassed box the port is the sender of a dead level-m link. It purges as
+      // a box output would: each flit is dropped here and its credit returned a cycle
+      // later, so a worm ends and the port's watchdog stays quiet.
+      assign inject_purge[Port] = fault_fabric_dead_i[StageM][Port] && !stagem_in_path[box];
+
+      for (genvar vc = 0; vc < NumVcs; vc++) begin : g_purge_vc
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            purge_credit_q[Port][vc] <= 1'b0;
+          end else begin
+            purge_credit_q[Port][vc] <= inject_purge[Port] && stagem_connect[box] &&
+                tx_fabric_flit_i[Port].valid && (tx_fabric_flit_i[Port].vc == vc[0]);
+          end
+        end
+      end
+
+      // Flush
+      // The stage m-1 input drops what it holds without credits when its mark rises, or
+      // when the box leaves with the mark set. The port is kept in resync from the next
+      // cycle until that input has been empty with both links idle for two cycles.
+      logic mark_q;
+      logic flush_q;
+      logic flush_d;
+      logic flush_quiet_now;
+      logic flush_quiet_q;
+
+      assign flush_quiet_now = (box_in_count[StageM-1][Port] == '0) &&
+          !link_flit[StageM][Port].valid && !tx_fabric_flit_i[Port].valid;
+
+      always_comb begin
+        flush_d = flush_q;
+        if (stagem_in_path_next[box]) begin
+          flush_d = 1'b0;
+        end else if (fault_fabric_dead_i[StageM][Port] && (!mark_q || stagem_in_path[box])) begin
+          flush_d = 1'b1;
+        end else if (flush_quiet_now && flush_quiet_q) begin
+          flush_d = 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          mark_q        <= 1'b0;
+          flush_q       <= 1'b0;
+          flush_quiet_q <= 1'b0;
+        end else begin
+          mark_q        <= fault_fabric_dead_i[StageM][Port];
+          flush_q       <= flush_d;
+          flush_quiet_q <= flush_quiet_now;
+        end
+      end
+
+      assign flush_resync[Port] = flush_q;
+
       // Forward
       assign box_in_flit[StageM][Port] = (stagem_connect[box] && stagem_in_path[box]) ?
           tx_fabric_flit_i[Port] : IdleFlit;
@@ -395,6 +459,8 @@ module uk_fabric
           link_flit_driven[StageM][Port] = IdleFlit;
         end else if (stagem_in_path[box]) begin
           link_flit_driven[StageM][Port] = box_out_flit[StageM][Port];
+        end else if (inject_purge[Port]) begin
+          link_flit_driven[StageM][Port] = IdleFlit;
         end else begin
           link_flit_driven[StageM][Port] = tx_fabric_flit_i[Port];
         end
@@ -408,6 +474,8 @@ module uk_fabric
           fabric_tx_rsp_o[Port] = IdleRsp;
         end else if (stagem_in_path[box]) begin
           fabric_tx_rsp_o[Port] = box_in_rsp[StageM][Port];
+        end else if (inject_purge[Port]) begin
+          fabric_tx_rsp_o[Port] = '{credit: purge_credit_q[Port], empty: '1, blocked: '0};
         end else begin
           fabric_tx_rsp_o[Port] = link_rsp[StageM][Port];
         end
@@ -420,7 +488,7 @@ module uk_fabric
           inject_resync_q[Port] <= 1'b0;
         end else begin
           inject_resync_q[Port] <= stagem_resync_next[box] ||
-              (revive_resync_next[StageM][Port] && !stagem_in_path_next[box]);
+              ((revive_resync_next[StageM][Port] || flush_d) && !stagem_in_path_next[box]);
         end
       end
 

@@ -47,6 +47,7 @@ module uk_fabric_chk
     input logic [NumBoxes-1:0]      stagem_in_path,
     input logic [NumBoxes-1:0]      stagem_resync,
     input logic [StageM:1][NumPorts-1:0] revive_resync,
+    input logic [NumPorts-1:0]      flush_resync,
     input logic [NumBoxes-1:0]      stagem_connect,
     input logic [NumBoxes-1:0][1:0] stagem_abort,
     input logic [NumBoxes-1:0]      stage0_in_path,
@@ -256,6 +257,53 @@ module uk_fabric_chk
     assign inject_unsettled[port] = exempt_q && !forced_now && stagem_connect[Box] &&
         (stagem_in_path[Box] || !box_in_dead[StageM-1][port]);
 
+    // A dead level-m link behind a bypassed box is purged at the multiplexer, which
+    // holds nothing and returns each flit's credit in the next cycle.
+    logic purge;
+    logic purge_q;
+    logic mark_q;
+    logic mark_rise;
+    logic mark_rise_q;
+    logic [NumVcs-1:0] sent_q;
+
+    assign purge = box_in_dead[StageM-1][port] && !stagem_in_path[Box] && stagem_connect[Box];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        purge_q     <= 1'b0;
+        mark_q      <= 1'b0;
+        mark_rise_q <= 1'b0;
+        sent_q      <= '0;
+      end else begin
+        purge_q     <= purge;
+        mark_q      <= box_in_dead[StageM-1][port];
+        mark_rise_q <= mark_rise;
+        for (int vc = 0; vc < NumVcs; vc++) begin
+          sent_q[vc] <= flit_on(tx_fabric_flit_i[port], vc);
+        end
+      end
+    end
+
+    a_inject_purge_credit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        (purge && purge_q) |-> ((fabric_tx_rsp_o[port].credit == sent_q) &&
+        (fabric_tx_rsp_o[port].empty == '1) && (fabric_tx_rsp_o[port].blocked == '0)))
+    else $error("injection link %0d: purged flit without its credit", port);
+
+    a_inject_purge_drop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        (purge && !link_forced[StageM][port]) |-> !link_flit[StageM][port].valid)
+    else $error("injection link %0d: flit passed onto its dead level-m link", port);
+
+    // The stage m-1 input flushes what it held without credits when its mark rises, so
+    // behind a bypassed box the port is in resync from the next cycle.
+    assign mark_rise = box_in_dead[StageM-1][port] && !mark_q && !stagem_in_path[Box];
+
+    a_inject_flush_resync :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
+        mark_rise_q |-> fabric_tx_resync_o[port])
+    else $error("injection link %0d: not in resync after its level-m mark rose", port);
+
     for (genvar vc = 0; vc < NumVcs; vc++) begin : g_vc
       int   outstanding_q;
       int   held;
@@ -320,13 +368,14 @@ module uk_fabric_chk
           (outstanding_q + int'(sending) <= Depth))
       else $error("injection link %0d vc %0d sends beyond its credits", port, vc);
 
-      // A level-m mark that falls behind a bypassed box puts the port in resync only from
-      // the next cycle, so the cycle of the fall is exempt as well.
+      // A level-m mark that rises or falls behind a bypassed box puts the port in resync
+      // only from the next cycle, so the cycle of the change is exempt as well.
       a_inject_conserve :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen || !credit_check_enable)
           (stagem_connect[Box] && !fabric_tx_resync_o[port] && !resync_q && !tainted_q &&
            !event_seen && !inject_exempt[port] &&
-           (stagem_in_path[Box] || (!box_in_dead[StageM-1][port] && !direct_dead_q))) |->
+           (stagem_in_path[Box] || (!box_in_dead[StageM-1][port] && !direct_dead_q) ||
+            (purge && purge_q))) |->
           (outstanding_q == held))
       else
         $error(
@@ -615,12 +664,14 @@ module uk_fabric_chk
     else $error("stage-m box %0d reported active while out of the path", box);
 
     // The port's resync is registered from next states and must equal the sequencer's
-    // resync or the return from a dead level-m link of the same cycle.
+    // resync, or the return from a dead level-m link or the flush behind it of the same
+    // cycle.
     for (genvar side = 0; side < 2; side++) begin : g_resync
       a_inject_resync_register :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen)
           fabric_tx_resync_o[2*box+side] == (stagem_resync[box] ||
-          (revive_resync[StageM][2*box+side] && !stagem_in_path[box])))
+          ((revive_resync[StageM][2*box+side] || flush_resync[2*box+side]) &&
+           !stagem_in_path[box])))
       else $error("port %0d resync differs from its sources", 2 * box + side);
     end
 

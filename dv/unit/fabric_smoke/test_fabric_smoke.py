@@ -1205,10 +1205,10 @@ async def dead_link_purge_and_return(dut):
 @cocotb.test()
 async def dead_level_m_link_behind_bypass(dut):
     """Level-m link 0 is marked dead while stage-m box 0 is bypassed and port 0 has flits
-    in the stage m-1 input that the link feeds. The input flushes them without credits,
-    so the port's counter is short when the mark clears. The port must be in resync from
-    the cycle after the fall until that input has been quiet for two cycles, and must then
-    carry traffic again with every counter full. Other traffic is never disturbed."""
+    in the stage m-1 input that the link feeds. The mark clears while port 0 still streams
+    into the purge, so a flit or its credit is lost at the fall. The port must be in resync
+    from the cycle after the fall until that input has been quiet for two cycles, and must
+    then carry traffic again with every counter full. Other traffic is never disturbed."""
     bench = Bench(dut, 16)
     bench.pop_chance = 0.7
     await bench.start(stagem_enable=0, stage0_bypass=0)
@@ -1234,7 +1234,7 @@ async def dead_level_m_link_behind_bypass(dut):
     # Port 0 streams into a stalled port until its stage m-1 input holds flits
     await traffic(200)
     bench.pop_override = {stalled: 0.0}
-    for _ in range(3):
+    for _ in range(5):
         cut.add(bench.packet(0, stalled, 16))
     await run_until_worm_open(bench, 0)
     for _ in range(200):
@@ -1246,8 +1246,8 @@ async def dead_level_m_link_behind_bypass(dut):
 
     dut.fault_fabric_dead_i.value = dead_bit
     await traffic(40)
-    assert bench.tx[0].credits[VC_DATA] < DEPTH[VC_DATA], (
-        "the flush cost the port no credit, so the case is not exercised")
+    assert bench.tx[0].worm[VC_DATA] is not None, (
+        "port 0 no longer streams into the purge, so the case is not exercised")
     assert get_bits(dut.box_in_count[LOG_PORTS - 1][0]) == 0, "dead input not flushed"
 
     # The mark clears with the port's counter short
@@ -1275,6 +1275,115 @@ async def dead_level_m_link_behind_bypass(dut):
     await bench.settle()
     bench.check_delivery()
     assert sum(rx.aborted for rx in bench.rx) == aborted, "aborted worm on a live fabric"
+
+
+@cocotb.test()
+async def inject_into_dead_level_m_link(dut):
+    """A level-m link is marked dead under traffic while its stage-m box is bypassed, with
+    the port inside a worm and its flits filling the stage m-1 input behind the link. The
+    port is in resync from the cycle after the mark until that input is flushed, and then
+    every flit it sends is dropped with its credit returned, so its worms end at once and
+    its counters are full when it is idle. First the box is enabled with the mark and
+    switches in within a few cycles, then (on the other port of the box) it stays
+    bypassed. Only the port's own purged worms are lost and no link reports an event."""
+    bench = Bench(dut, 21)
+    bench.pop_chance = 0.7
+    await bench.start(stagem_enable=0, stage0_bypass=0)
+    monitor = ResyncReleaseMonitor(dut)
+    events = EventMonitor()
+    bench.monitors += [monitor, events]
+    resync_seen = {}
+    bench.monitors.append(
+        lambda b: resync_seen.__setitem__(b.cycle, get_bits(dut.fabric_tx_resync_o)))
+    stalled = NUM_PORTS - 1
+
+    async def traffic(cycles, skip):
+        # Other sources, straight through box 0, into every port but the stalled one. The
+        # load is light, so the other port of box 0 reaches a worm boundary soon and the
+        # switch-in time is set by the purge.
+        for _ in range(cycles):
+            for source in range(NUM_PORTS):
+                if source != skip and bench.rng.random() < 0.01:
+                    dest = bench.rng.choice([d for d in range(NUM_PORTS) if d != stalled])
+                    bench.packet(source, dest, bench.rng.randint(1, 16),
+                                 ack=bench.rng.random() < 0.3)
+            await bench.run(1)
+
+    async def traffic_until(condition, limit, what, skip):
+        for _ in range(limit):
+            if condition():
+                return
+            await traffic(1, skip)
+        raise AssertionError(f"cycle watchdog: {what} after {limit} cycles")
+
+    for port, enable in ((0, True), (1, False)):
+        cut = set()
+        await traffic(100, port)
+        bench.pop_override = {stalled: 0.0}
+        for _ in range(3):
+            cut.add(bench.packet(port, stalled, 16))
+        await run_until_worm_open(bench, port)
+        await traffic_until(
+            lambda: get_bits(dut.box_in_count[LOG_PORTS - 1][port]) & 0x7 == DEPTH[VC_DATA],
+            200, f"stage m-1 input {port} not filled", port)
+        events.take()
+
+        # Mark, with the fault manager's stage-m enable in the same cycle or without it
+        dut.fault_fabric_dead_i.value = 1 << (LOG_PORTS * NUM_PORTS + port)
+        if enable:
+            dut.fault_fabric_stagem_enable_i.value = boxes(0)
+        mark = bench.cycle
+        bench.pop_override = {}
+        if enable:
+            await traffic_until(lambda: get_bits(dut.fabric_all_stagem_active_o) & 1, 64,
+                                "stage-m box 0 not switched in", port)
+        await traffic_until(lambda: bench.tx[port].idle(), 120,
+                            f"port {port} worms not ended", port)
+        assert (resync_seen[mark + 1] >> port) & 1, (
+            f"port {port} not in resync the cycle after the mark")
+        await traffic(4, port)
+        assert bench.tx[port].credits == list(DEPTH), (
+            f"port {port} idle with credits {bench.tx[port].credits}")
+
+        # More worms from the port: over the box's live link, or purged behind the bypass
+        later = set()
+        for dest in range(0, NUM_PORTS, 5):
+            later.add(bench.packet(port, dest, 16, path=int(enable)))
+            later.add(bench.packet(port, dest, 1, path=int(enable), ack=True))
+        await traffic_until(lambda: bench.tx[port].idle(), 600,
+                            f"port {port} later worms not sent", port)
+        await traffic(4, port)
+        assert bench.tx[port].credits == list(DEPTH), (
+            f"port {port} idle with credits {bench.tx[port].credits}")
+        await traffic(200, port)
+        await bench.settle()
+        missing = set(bench.check_delivery(allow_loss=True))
+        lost = missing - cut - later
+        assert not lost, f"{len(lost)} packets of other ports lost"
+        if enable:
+            assert not later & missing, f"port {port} lost worms over the live link"
+        else:
+            assert later <= missing, f"port {port} delivered worms over its dead link"
+        assert sum(rx.misrouted for rx in bench.rx) == 0, "misrouted packet"
+        assert not events.take(), "link event while a level-m link was dead"
+
+        # The mark clears and the box leaves, then the port sends to every port
+        dut.fault_fabric_dead_i.value = 0
+        dut.fault_fabric_stagem_enable_i.value = 0
+        await traffic(50, port)
+        await bench.settle()
+        bench.forget_delivered()
+        aborted = sum(rx.aborted for rx in bench.rx)
+        for dest in range(NUM_PORTS):
+            bench.packet(port, dest, 16)
+            bench.packet(port, dest, 1, ack=True)
+        await traffic(300, port)
+        await bench.settle()
+        bench.check_delivery()
+        assert sum(rx.aborted for rx in bench.rx) == aborted, "aborted worm on a live fabric"
+        assert not events.take(), "link event on a live fabric"
+        bench.forget_delivered()
+    monitor.check()
 
 
 # PORT LINK EVENTS
