@@ -137,8 +137,8 @@ link p is port p, which has no purge of its own. The multiplexer purges for it:
 * When the mark falls the port is held in resync like any other sender.
 
 A stage-m box enabled together with the mark therefore switches in once the flush and the
-rest of the port's open worm are done, and the worms purged meanwhile are delivered again
-by retransmission.
+rest of the port's open worm are done and the other port of the box is at a worm boundary.
+The worms purged meanwhile are delivered again by retransmission.
 
 Limits
 ======
