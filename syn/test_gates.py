@@ -77,6 +77,9 @@ def gate_link_tap(self, level, link, name):
 
 top_bench.Testbench._link_tap = gate_link_tap
 
+# The bound checkers are not part of the netlist, so credit conservation is not checked.
+top_bench.Testbench.checkers_in_build = False
+
 
 def credit_returns(dut, num_ports):
     """Every bit of every link response in the fabric, which carry the credit returns."""

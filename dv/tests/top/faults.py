@@ -187,7 +187,8 @@ async def fault_setup(dut, seed):
     from tb import TestFailure, setup
 
     tb = await setup(dut, seed)
-    if not unsigned(tb.fabric_checker().credit_check_enable):
+    checker = tb.fabric_checker()
+    if checker is not None and not unsigned(checker.credit_check_enable):
         raise TestFailure("credit conservation switched off in the fabric checker")
     return tb
 

@@ -43,7 +43,10 @@ def unsigned(handle):
     # The bit string is read straight from the simulator, because building a LogicArray
     # for every read of the 448 fabric links cost more than the simulation. A string
     # with X or Z goes the usual way and fails there as before.
-    bits = handle._handle.get_signal_val_binstr()
+    simulator_handle = getattr(handle, "_handle", None)
+    if simulator_handle is None:  # a tap of a gate netlist, read bit by bit
+        return int(handle.value)
+    bits = simulator_handle.get_signal_val_binstr()
     try:
         return int(bits, 2)
     except ValueError:
@@ -455,7 +458,13 @@ class Testbench:
         await Timer(1, unit="ps")
 
     # FORCED LINKS
+    # A gate netlist has no bound checkers. Its test clears this, so the forced-link marks
+    # go nowhere and credit conservation is not checked in that run.
+    checkers_in_build = True
+
     def fabric_checker(self):
+        if not self.checkers_in_build:
+            return None
         try:
             return self.dut.u_fabric.u_fabric_chk
         except AttributeError as missing:
@@ -476,11 +485,15 @@ class Testbench:
         for (forced_level, forced_link, forced_kind), count in self.forced_links.items():
             if forced_kind == kind and count:
                 vector |= 1 << (forced_level * self.num_ports + forced_link)
-        getattr(self.fabric_checker(), f"forced_{kind}").value = vector
+        checker = self.fabric_checker()
+        if checker is not None:
+            getattr(checker, f"forced_{kind}").value = vector
 
     def unsettled_links(self):
         """Live links that were forced and no longer are, whose credits are not yet home."""
         checker = self.fabric_checker()
+        if checker is None:
+            return []
         links = []
         for index in set_bits(unsigned(checker.link_unsettled)):
             level, link = divmod(index, self.num_ports)
