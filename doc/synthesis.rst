@@ -273,10 +273,11 @@ with a missing report counts as failed.
 Results by unit
 ---------------
 
-The rows come from ``syn/synth.sh LAYOUT=1`` on revision ``18dca37``, read from each
-run's ``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. Up to three runs
-went side by side, with three to five threads each, on a machine shared with other
-builds (load average 25 to 46). Slacks are in ns. Cells exclude filler and decap cells,
+The rows come from ``syn/synth.sh LAYOUT=1``, read from each run's
+``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. Each run was made on the
+revision that its row names, and the unit's RTL and the flow settings are unchanged
+since. Up to three runs went side by side, with three to five threads each, on a
+machine shared with other builds. Slacks are in ns. Cells exclude filler and decap cells,
 and utilization is the cell and macro area over the core area. Run time is the sum of
 the flow's steps.
 
@@ -284,6 +285,7 @@ the flow's steps.
    :header-rows: 1
 
    * - unit
+     - revision
      - ports
      - cells
      - area (um2)
@@ -297,6 +299,7 @@ the flow's steps.
      - run (min)
      - result
    * - ``uk_part_ctl``
+     - ``18dca37``
      - 64
      - 15,059
      - 206,789
@@ -310,6 +313,7 @@ the flow's steps.
      - 22
      - met
    * - ``uk_box``, ``stage_i`` live
+     - ``18dca37``
      - 64
      - 5,278
      - 90,201
@@ -323,6 +327,7 @@ the flow's steps.
      - 8
      - met
    * - ``uk_ni_rx``
+     - ``18dca37``
      - 64
      - 5,331
      - 121,436
@@ -336,37 +341,61 @@ the flow's steps.
      - 8
      - met
    * - ``uk_fault_mgr``
+     - ``ee75bd4``
      - 16
-     - 29,608
-     - 394,518
-     - 42.3%
-     - 1.99 / 5.82
-     - 0.46 / 0.19
-     - 5.72 / 1.36
-     - 8.31 / 0.62
-     - 418 / 9
+     - 29,361
+     - 392,551
+     - 43.1%
+     - 2.11 / 5.80
+     - 0.46 / 0.18
+     - 6.30 / 0.99
+     - 8.58 / 0.45
+     - 423 / 8
      - 0
-     - 50
+     - 47
+     - met
+   * - ``uk_ni_tx`` with two SRAM macros
+     - ``f43fd05``
+     - 64
+     - 25,219
+     - 481,232
+     - 41.6%
+     - 0.69 / 6.37
+     - 0.19 / 0.12
+     - 6.84 / 0.75
+     - 8.83 / 0.36
+     - 345 / 8
+     - 0
+     - 41
+     - met
+   * - ``uk_csr``
+     - ``154a9f9``
+     - 64
+     - 38,752
+     - 545,997
+     - 45.9%
+     - 1.20 / 6.53
+     - 0.47 / 0.19
+     - not kept
+     - not kept
+     - not kept
+     - 0
+     - 139
      - met
 
 * Detailed routing of ``uk_box`` went 1,286, 284, 194, 0 over four iterations, of
-  ``uk_ni_rx`` 1,344, 178, 130, 4, 0 over five, and of ``uk_fault_mgr`` 9,584, 3,603,
-  3,275, 105, 8, 0 over six. On revision ``14b369e``, with the platform's settings,
-  ``uk_box`` and ``uk_ni_rx`` took 66 and 58 minutes, and ``uk_fault_mgr`` still had
-  25,160 violations in its second iteration after 2 h 22 min.
-* Every reset tree is buffered to a fanout of 8 (9 in ``uk_fault_mgr``), and recovery
-  keeps at least 5.7 ns at the slow corner with the 2.5 ns input budget on ``rst_ni``.
-
-``uk_csr`` and the fabric are changed by the register boundaries between units, so their
-rows belong to the revision that carries that change and are not in the table. The same
-settings were tried on them, and on ``uk_ni_tx``, on ``18dca37``, with the RTL from
-before that change. The RTL of ``uk_ni_tx`` is not changed by it, so its run below holds
-for the later revision too.
-
-* ``uk_ni_tx`` with its two SRAM macros met, with 25,304 cells, 480,045 um2 and 41.6%,
-  setup 0.78 / 6.34 ns, hold 0.12 / 0.10 ns, recovery 6.17 / 8.53 ns and removal
-  1.09 / 0.50 ns, in 48 minutes. Detailed routing went 8,648, 2,691, 2,266, 71, 4, 4, 0,
-  and antenna repair added diodes and routed again from 46 to 0.
+  ``uk_ni_rx`` 1,344, 178, 130, 4, 0 over five, of ``uk_fault_mgr`` 9,122, 3,370,
+  3,166, 84, 4, 4, 0 over seven, and of ``uk_ni_tx`` 8,431, 2,514, 2,385, 62, 0 over
+  five. Antenna repair then added diodes, and routing again went 25, 7, 1, 0 in
+  ``uk_fault_mgr`` and 35, 0 in ``uk_ni_tx``. On revision ``14b369e``, with the
+  platform's settings, ``uk_box`` and ``uk_ni_rx`` took 66 and 58 minutes, and
+  ``uk_fault_mgr`` still had 25,160 violations in its second iteration after 2 h 22 min.
+* Every reset tree is buffered to a fanout of 8, and recovery keeps at least 6.1 ns at
+  the slow corner with the 2.5 ns input budget on ``rst_ni``.
+* The fast-corner hold slack of ``uk_ni_tx`` (0.12 ns) and ``uk_fault_mgr`` (0.18 ns)
+  is met but under the 0.2 ns margin that hold repair aims at.
+* The recovery, removal and reset-tree figures of the ``uk_csr`` run are not recorded
+  here.
 * The fabric at 16 ports hardened its box block (1,308 violations after the first
   iteration, 0 after the fifth) and placed its 40 boxes (10.0 mm2 of blocks on a die of
   5.09 mm on a side). Global routing did not finish. It was still removing overflow in
@@ -374,11 +403,6 @@ for the later revision too.
   routing cells listed in its tenth report lay where the capacity is 0, over the box
   blocks, which take every signal layer from Metal2 to Metal5. This cause is the
   fabric's own and is not fixed. The run at 8 ports was not made.
-* ``uk_csr`` (34,292 cells in synthesis, 538,064 um2 and 45% after clock tree synthesis)
-  was started late. Its first iteration of detailed routing ended with 12,273
-  violations, 77% of them on Metal2, and later iterations reached 0. The run was then
-  stopped in the routing after antenna repair, to free cores for a CI run, so it has no
-  timing figure.
 
 Gate-level checks
 =================
@@ -391,9 +415,9 @@ form takes its inputs through the specify block. The fabric's link taps keep the
 names through synthesis (``syn/blackboxes.tcl``), so the test forces a link where the
 RTL tests do. The tests are in ``syn/test_gates.py``.
 
-On revision ``18dca37`` the netlist has 209,615 cells and 4.29 mm2. Synthesis took 22
-minutes at 1.0 GB beside two layout runs, and the simulation 7 minutes. Both tests also
-passed on ``fc851bd`` (the same cell count) and on ``9c83b37`` (207,806 cells).
+On revision ``32c07f2`` the netlist has 207,769 cells and 4.32 mm2. Synthesis took 11
+minutes at 1.0 GB beside two layout runs, and the simulation under 2 minutes. The
+figures in the table are of that run.
 
 .. list-table::
    :header-rows: 1
@@ -402,7 +426,7 @@ passed on ``fc851bd`` (the same cell count) and on ``9c83b37`` (207,806 cells).
      - what it checks
      - result
    * - ``test_gates_reset_from_x``
-     - The netlist starts from X with idle inputs, and 190 of the 199 control signals
+     - The netlist starts from X with idle inputs, and 191 of the 199 control signals
        are unknown before reset. In each of the 64 cycles after release every one is
        known: ``tready``, status valid, ``tvalid`` and ``tlast`` of every port,
        ``pready``, ``pslverr``, ``irq_o`` and every bit of the credit returns of the 32
@@ -410,7 +434,7 @@ passed on ``fc851bd`` (the same cell count) and on ``9c83b37`` (207,806 cells).
      - passed
    * - ``test_gates_recovery_link_fault``
      - 60% uniform load (0.59 offered), then a bit stuck on stage-2 link 5. The link
-       was labelled after 64 cycles and the 5 affected flows resumed within 238 cycles
+       was labelled after 88 cycles and the 5 affected flows resumed within 238 cycles
        (limit 1,500). Accepted load was 0.422 before and 0.357 after. The scoreboard
        checks every delivery against the reference model.
      - passed
@@ -424,7 +448,7 @@ Not done
 * The block is not laid out. The stitched timing is before placement with no wire load
   (whole block, above). Whether the paths between units close once buffered and routed
   across the die is not measured.
-* ``uk_csr`` and the fabric at 16 ports have no layout on the revision
-  that registers the paths between units (Layout). The links between boxes are timed
-  only by ``make synth``.
-* Recovery and removal are checked only in the layout runs that finished.
+* The fabric at 16 ports has no finished layout (Layout). The links between boxes are
+  timed only by ``make synth``.
+* Recovery and removal are checked only in the layout runs that finished, and are not
+  recorded for ``uk_csr``.
