@@ -114,10 +114,10 @@ Figures from `make test` at 64 ports in Verilator, against the requirements' tar
 | cycle-identical delivery in one partition (`test_isolation`) | identical | identical: 0 of 1,667 egress beats of partition 0-15 moved while the others were saturated, reconfigured, firewalled and faulted |
 | recovery after a link fault under 60% offered load (`test_recovery`) | 1,500 cycles | 279 cycles for 5 flows (offered 0.59, accepted 0.289 before and 0.273 after) |
 | recovery after a box fault under 60% offered load (`test_recovery`) | 1,500 cycles | 509 cycles for 11 flows (offered 0.60, accepted 0.288 before and 0.264 after) |
+| flows across a software label on a level-m link, committed under 60% offered load while the link's stage-m box is bypassed (`test_recovery`) | 1,500 cycles | 308 cycles for 3 flows and 529 cycles for 5 flows (two ports), no link event |
 
-The two recovery rows were measured again after the registers between units were added,
-with `python dv/run_tests.py --only test_recovery` (the test's fixed seeds, without
-coverage). The other rows of the table are from the CI run.
+Every row of the table is from the `make test` of the CI run of this landing (CI time,
+below).
 
 The unit tests measure 2 cycles per box (`test_box.zero_load_latency`) and 4 cycles from
 head to first egress beat (`ni_rx_smoke.zero_load_latency`).
@@ -126,8 +126,8 @@ Coverage and proofs (`doc/verification.rst`):
 
 | figure | target | measured |
 |---|---|---|
-| line coverage of `rtl/`, top-level tests and unit benches merged (`make coverage`) | at least 90% | 98.2% (708 of 721 statement blocks), excluded lines with reasons in `dv/coverage/exclusions.tsv` |
-| branch coverage (`make coverage`) | at least 90% | 97.8% (843 of 862) |
+| line coverage of `rtl/`, top-level tests and unit benches merged (`make coverage`) | at least 90% | 98.2% (722 of 735 statement blocks), excluded lines with reasons in `dv/coverage/exclusions.tsv` |
+| branch coverage (`make coverage`) | at least 90% | 98.0% (866 of 884) |
 | cover points of the test plan (`make coverage`) | every one hit | 34 of 34 |
 | credit conservation, one `uk_box` at 8 ports, every stage (`make formal`) | proved | proved, unbounded (abc pdr) |
 | exactly-once and in-order delivery and the firewall, one `uk_box` (`make formal`) | proved | proved, unbounded (k-induction, k = 5, with helper invariants) |
@@ -161,31 +161,30 @@ cause of the earlier stalls (`doc/synthesis.rst`, Routing):
 | `uk_part_ctl` | 64 | 15,059 | 206,789 | 45.5% | 1.78 / 6.74 | 0.46 / 0.19 | 22 | met |
 | `uk_box`, `stage_i` live | 64 | 5,278 | 90,201 | 44.4% | 1.65 / 6.67 | 0.38 / 0.19 | 8 | met |
 | `uk_ni_rx` | 64 | 5,331 | 121,436 | 43.7% | 4.17 / 6.92 | 0.47 / 0.20 | 8 | met |
-| `uk_fault_mgr` | 16 | 29,608 | 394,518 | 42.3% | 1.99 / 5.82 | 0.46 / 0.19 | 50 | met |
-| `uk_ni_tx` with two SRAM macros | 64 | 25,304 | 480,045 | 41.6% | 0.78 / 6.34 | 0.12 / 0.10 | 48 | met |
+| `uk_fault_mgr` | 16 | 29,361 | 392,551 | 43.1% | 2.11 / 5.80 | 0.46 / 0.18 | 47 | met |
+| `uk_ni_tx` with two SRAM macros | 64 | 25,219 | 481,232 | 41.6% | 0.69 / 6.37 | 0.19 / 0.12 | 41 | met |
 | `uk_fabric` above its box block | 16 | | | | | | | missed: the box block routed with no violation, and global routing of the fabric was still overflowing after 30 minutes, over the box blocks, which take every signal layer from Metal2 to Metal5 |
-| `uk_csr` | 64 | 38,752 | 545,997 | 45.9% | 1.20 / 6.53 | 0.47 / 0.19 | 139 | met (revision 154a9f9, whose `uk_csr` RTL is this landing's) |
+| `uk_csr` | 64 | 38,752 | 545,997 | 45.9% | 1.20 / 6.53 | 0.47 / 0.19 | 139 | met |
 
-The other rows are from revision 18dca37. Its RTL and flow settings of `uk_part_ctl`,
-`uk_box`, `uk_ni_rx` and `uk_fault_mgr` are this landing's. `uk_ni_tx` changed at this
-landing (path choice of stage-m box labels, the token request of a head that leaves
-without a tree), so its row is of the earlier RTL: its layout on this RTL was started and
-stopped unfinished. The fabric was not laid out on this landing's RTL. Recovery and removal figures
-and the reset trees are in `doc/synthesis.rst`.
+Each met row was run on a revision whose RTL of that unit and whose flow settings are
+this landing's: `uk_part_ctl`, `uk_box` and `uk_ni_rx` on 18dca37, `uk_csr` on 154a9f9,
+`uk_ni_tx` on f43fd05 and `uk_fault_mgr` on ee75bd4. Recovery and removal figures and the
+reset trees are in `doc/synthesis.rst`. No ECO or metal change was made, so no ECO script
+is kept.
 
-The gate-level checks passed on the block's netlist at 8 ports of revision 18dca37 (`make
-pnr`, last step, 209,615 cells, `syn/gate_sim.py`): from X in Icarus every control output
-is known after reset, and a bit stuck on stage-2 link 5 under 60% load was labelled and
-the affected flows resumed within the 1,500-cycle limit, with every delivery checked
-against the reference model. They were not run on this landing's RTL of the fabric,
-`uk_csr` and `uk_ni_tx`.
+The gate-level checks passed on the block's netlist at 8 ports of revision 32c07f2, whose
+RTL is this landing's (`make pnr`, last step, 207,769 cells, `syn/gate_sim.py`): from X in
+Icarus every control output is known after reset, and a bit stuck on stage-2 link 5 under
+60% load was labelled and the 5 affected flows resumed within 238 cycles (limit 1,500),
+with every delivery checked against the reference model. The bound checkers are not in
+the netlist, so credit conservation is not checked there.
 
 Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
 | `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes, cut at 120 | missed, not finished: the coverage-instrumented top-level build alone took 58 min 30 s, and 2 of the 15 top-level test modules had ended when the run was stopped at 77 min |
-| `.ci/run` from a clean clone, 6 to 8 cores | about 30 minutes | missed, not finished when this revision landed: the top-level build took 48 min, and at 60 min lint, elab, the mutants (35 killed), the model and lockstep tests, 13 of 15 top-level modules (105 tests) and every proof but the last had passed, with no failure |
+| `.ci/run` from a clean clone, 8 cores | about 30 minutes | 22 min 27 s, `642 passed, 0 failed` (185 top-level tests, 568 in `make test` with the unit benches, the model's and the lockstep controller's tests, 35 mutants killed, coverage, lint, elab and formal) |
 
 The two-core run was made on revision 85b46af, whose tests and RTL of the interconnect
 are those of this landing, with `taskset -c 0,1 env -u HOME bash .ci/run` on one 8-core
@@ -195,13 +194,10 @@ passed), the lockstep controller's tests (214 passed) and every mutant (35 kille
 waived) had finished, 9 of the 13 proofs had passed, and the unit benches had passed 97
 tests and were still running.
 
-The multi-core run was made from a clean clone of 6e42a8d (this landing's tests and RTL;
-the later commits change only documents and the layout flow's files in `syn/`, which CI
-does not use) on cores 2 to 7 beside two layout runs, and on all 8
-cores from its 33rd minute. Coverage had not been merged when this revision landed, so
-the coverage figures above are those of the previous landing, and the latency,
-throughput and isolation figures are from that landing's run too (the two recovery
-figures were measured again, above).
+The 8-core run was made with `env -u HOME bash .ci/run` from a clean clone of 42b5e09,
+whose RTL and tests are this landing's (the later commits change only documents and
+the layout flow's files in `syn/`, which CI does not use), beside one layout run of
+three threads. The two-core figure was not measured again on this landing.
 
 ## Known issues
 
@@ -210,25 +206,14 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 
 Failing tests (`dv/known_issues.txt`): none at this landing.
 
-Known defects of the interconnect, found by top-level simulation and not yet mended or
-not yet covered by a committed test:
-- A link label on a stage-m output link, committed under traffic while the link's
-  stage-m box is bypassed, loses the injection link's credits: the transmitter keeps
-  sending into the dead level-m link, whose receiving input flushes the flits without
-  credits, until its watchdog reloads the counter. The port's flows stop until the box
-  switches in (seen about 1,550 cycles after the commit at 8 ports, over the 1,500-cycle
-  recovery target), and healthy injection links record watchdog events. Not mended.
-- A `FAULT_COMMIT` that declares a stage-m box faulty while removing the label that sent
-  a pair through that box can refuse packets of that pair with code 2 for the cycles
-  between the two steps of the update, although the pair is reachable before and after.
-  The fault manager drops the box's enable for the ports in the first step while the
-  old labels stay until the second. Not mended.
-- A stage-m box label now covers both links of its box in the transmitters' path choice,
-  and a multicast head that leaves without a tree (a stage-0 bypass published after it
-  asked for the token, or a refusal) now withdraws its token request. Both mends were
-  checked with the designer's runs at 8 and 64 ports (every pair of the box's ports
-  refused with code 2; no hang in 4 seeds at each size), but the top-level tests that
-  fail on the earlier RTL and pass on this one are not committed yet.
+Known defects of the interconnect: none open. The four found by top-level simulation
+at the previous landing are mended, each with a top-level test that failed on the RTL
+before its mend (`test_faults.test_stagem_box_label_refuses_both_ports`,
+`test_faults.test_stagem_box_and_link_labels_refuse_only_cut_pairs`,
+`test_end_to_end.test_multicast_token_after_refused_head`,
+`test_end_to_end.test_multicast_token_after_copies_only_head`,
+`test_recovery.test_stagem_link_label_under_traffic`,
+`test_fault_events.test_box_fault_with_label_removed`).
 
 Not built yet:
 - The watched pair's exactly-once, in-order delivery across the fabric is proved only to
@@ -246,17 +231,10 @@ Not built yet:
   counterexample to cycles 12 and 6, and `orderdeep` was not run. Delivery and order
   across the fabric rest on the unbounded box proofs, the box checkers on all 224 boxes
   in simulation and the tests (`doc/verification.rst`, Formal proofs).
-- `make pnr` signs off `uk_part_ctl`, `uk_box`, `uk_ni_rx`, `uk_csr` at 64 ports and
-  `uk_fault_mgr` at 16 on this landing's RTL of each. `uk_ni_tx` met at 64 ports on its
-  earlier RTL, and its layout on this landing's RTL was stopped unfinished, so it is not
-  signed off. The fabric at 16 ports still overflows in global
-  routing over its box blocks, which take every signal layer from Metal2 to Metal5, and
-  that cause is not fixed; the fabric at 8 ports was not run. The fabric was not laid
-  out on this landing's RTL, and the clock-tree step of the
-  fabric run reported -3.72 ns of setup at `fabric_tx_rsp_o` before routing. The links
-  between boxes are timed only by `make synth`, before placement.
-- `uk_ni_tx`'s fast-corner hold slack after layout is 0.10 ns: met, but under the flow's
-  0.2 ns repair margin.
+- `make pnr` signs off `uk_part_ctl`, `uk_box`, `uk_ni_rx`, `uk_ni_tx`, `uk_csr` at 64
+  ports and `uk_fault_mgr` at 16 on this landing's RTL of each. FABRIC_PNR_LINE
+- The fast-corner hold slack after layout is 0.12 ns in `uk_ni_tx` and 0.18 ns in
+  `uk_fault_mgr`: met, but under the flow's 0.2 ns repair margin.
 
 Missed targets:
 - `.ci/run` does not fit two cores: the top-level build alone took 58 min 30 s there
@@ -296,9 +274,27 @@ Weaknesses found by the designers, the verifiers and review:
 - Partition commands end within the fault manager's bound after the switch
   (2 x 16,383 + 16 cycles, reasoned through its states and asserted in the checkers, not
   proved). Only the publication or a reset ends a command once its masks have switched.
-- A transmitter whose injection link keeps losing credits (a dead injection link behind a
-  bypassed stage-m box) repeats watchdog aborts, so it may not report idle to a partition
-  command until the mark clears; the command's timeout or abort ends the wait.
+- Behind a bypassed stage-m box whose level-m link is marked dead, the port's flits are
+  purged at the stage-m multiplexer with their credits returned, so the port reports
+  idle to a partition command. That it does is reasoned and seen in the fabric bench,
+  not checked by a top-level partition test. A box enabled with such a mark switches in
+  only once both of its ports reach a worm boundary (about 90 cycles under the bench's
+  heavier load).
+- A port of a stage-m box declared faulty holds the acknowledgments that need its own
+  box until the labels change. If they fill its queues while the update waits for a
+  FIFO that drains towards that port, the update waits up to the switch bound (16,383
+  cycles). Reasoned, not seen in any run.
+- The test of a box fault that replaces a label offers its heads 4 to 34 cycles after
+  the commit, the window in which the earlier RTL refused them; a design that refused
+  later would pass it.
+- A multicast head accepted before a fault commit is sent as a tree under the new state
+  even when the new labels cut its pair, and its members are then given up with code 5
+  rather than the packet being refused once with code 2. The interface note lets a
+  packet at the ingress during an update meet either state, so this is not counted as a
+  failure. A waiting multicast head refused at the ingress could not be produced from
+  outside the block, so that route of the token mend is covered only through the
+  stage-0 bypass case and the transmitter's bench. The 17-beat and reset tests of the
+  token pass on the RTL before the mend too.
 - After a faulty stage-m box is cut, a head its port had already committed to the exchange
   path goes to stage m-1 and is dropped as a misroute counted against the port's
   injection link. The exchange flag is broader than needed: an acknowledgment with no
@@ -350,6 +346,9 @@ Weaknesses found by the designers, the verifiers and review:
   covers it by reasoning, with no test of its own.
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
 - The fault manager's 448 link counters are about 113,000 cells.
+- The mutant runner's output reader can raise `ProcessLookupError` when it stops a row
+  whose process group has already exited (seen once in the CI run of this landing, row
+  verdicts unaffected: 35 killed).
 - Some lines that every test runs are counted as never reached by Verilator's coverage
   (loop bodies in `always_comb` blocks and lines in functions), and a few arms have no
   test yet (`doc/verification.rst`, Coverage).
