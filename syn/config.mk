@@ -61,7 +61,10 @@ export CORNERS           = slow fast $(if $(filter block,$(HARDENED_BOX_ROLE)),t
 export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
+# The box block routes on two layers only (below), so it is spread out at a quarter of its
+# core and placed at a matching density.
+BOX_BLOCK := $(filter block,$(HARDENED_BOX_ROLE))
+export CORE_UTILIZATION = $(if $(BOX_BLOCK),25,40)
 # The platform margin leaves about 1 um between the supply ring and the die edge, where
 # the side pins on Metal3 touch the ring's via stacks. The margin is widened to keep
 # the pins clear of them.
@@ -70,8 +73,18 @@ export CORE_MARGIN      = 25
 # width, every horizontal layer at a ninth of the row height.
 export MAKE_TRACKS      = $(SYN_DIR)/make_tracks.tcl
 export FASTROUTE_TCL    = $(SYN_DIR)/fastroute.tcl
-export PLACE_DENSITY    = 0.60
+export PLACE_DENSITY    = $(if $(BOX_BLOCK),0.35,0.60)
 export TNS_END_PERCENT  = 100
+
+# BOX BLOCK ROUTING LAYERS
+# The box block routes its signals on Metal2 and Metal3, so that the fabric can cross it on
+# Metal4 and Metal5. Its pins stay on Metal2 and Metal3 at its edges, where the fabric
+# reaches them. The abstract that the flow writes would still close Metal4 and Metal5 over
+# the whole box, because the box's supply via stacks from Metal1 to TopMetal1 leave pads on
+# them, so syn/box_abstract.tcl writes those two layers with their exact shapes.
+ifneq ($(BOX_BLOCK),)
+export MAX_ROUTING_LAYER = Metal3
+endif
 
 # LAYOUT
 # make pnr sets LAYOUT and runs the whole flow. OpenROAD then reads the netlist flat,

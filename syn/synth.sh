@@ -68,13 +68,21 @@ fi
 # make takes its synthesis as out of date in every call, and a call per step would
 # repeat every earlier step.
 if [[ -n $layout ]]; then
+  # The box block of a fabric run is hardened first, and its abstract is rewritten so that
+  # the fabric can route over it (syn/box_abstract.tcl). The flow then keeps that abstract.
+  if [[ $unit == uk_fabric ]]; then
+    box_run=(DESIGN_CONFIG="$repo_dir/syn/block.mk" DESIGN_NAME=uk_box
+      DESIGN_NICKNAME="${unit}_n${num_ports}_uk_box")
+    "${timed[@]}" "${flow[@]}" build_macros
+    "${timed[@]}" "${flow[@]}" "${box_run[@]}" run RUN_SCRIPT="$repo_dir/syn/box_abstract.tcl" \
+      RUN_LOG_NAME_STEM=6_box_abstract
+  fi
   "${timed[@]}" "${flow[@]}" finish
   "${timed[@]}" "${flow[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" RUN_LOG_NAME_STEM=6_timing
 
   # The box block of a fabric run is timed the same way, as the flow builds it.
   if [[ $unit == uk_fabric ]]; then
-    "${timed[@]}" "${flow[@]}" DESIGN_CONFIG="$repo_dir/syn/block.mk" DESIGN_NAME=uk_box \
-      DESIGN_NICKNAME="${unit}_n${num_ports}_uk_box" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" \
+    "${timed[@]}" "${flow[@]}" "${box_run[@]}" run RUN_SCRIPT="$repo_dir/syn/timing.tcl" \
       RUN_LOG_NAME_STEM=6_timing
   fi
   exit 0
