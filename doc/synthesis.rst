@@ -192,6 +192,21 @@ box parameters that the block's Liberty view does not have, and that netlist is 
 to the layout run (``NETLISTS``). The box run drops ``NETLISTS`` and synthesizes the box
 from the RTL.
 
+The fabric routes across the box blocks on Metal4 and Metal5, which takes the following
+settings of the box block and its abstract:
+
+* The box block routes its signals on Metal2 and Metal3 only (``MAX_ROUTING_LAYER``), and
+  its pins lie on those layers at its edges.
+* With half the signal layers of a unit run, the box block is placed at a core
+  utilization of 25% and a placement density of 0.35. Its block is 619 um on a side.
+* The flow writes a block's abstract with ``write_abstract_lef -bloat_occupied_layers``,
+  which covers the whole block on every layer that holds any shape. The supply via stacks
+  from the Metal1 rails to the TopMetal1 stripes leave pads on Metal4 and Metal5, so that
+  abstract closes those layers as well. ``syn/synth.sh`` therefore hardens the box first
+  (flow target ``build_macros``), and ``syn/box_abstract.tcl`` replaces the obstructions
+  on Metal4 and Metal5 by the exact shapes of an abstract written without bloat. The pads
+  take 0.3% of Metal4 and 0.7% of Metal5 over the box.
+
 Routing
 -------
 
