@@ -411,13 +411,77 @@ the flow's steps.
   is met but under the 0.2 ns margin that hold repair aims at.
 * The recovery, removal and reset-tree figures of the ``uk_csr`` run are not recorded
   here.
-* The fabric at 16 ports hardened its box block (1,308 violations after the first
-  iteration, 0 after the fifth) and placed its 40 boxes (10.0 mm2 of blocks on a die of
-  5.09 mm on a side). Global routing did not finish. It was still removing overflow in
-  its tenth extra iteration of 30 after 25 minutes, and 88% of the 20,000 overflowing
-  routing cells listed in its tenth report lay where the capacity is 0, over the box
-  blocks, which take every signal layer from Metal2 to Metal5. This cause is the
-  fabric's own and is not fixed. The run at 8 ports was not made.
+
+Fabric at 16 ports
+------------------
+
+On ``18dca37`` the fabric stopped in global routing. Its box blocks took every signal
+layer from Metal2 to Metal5, and in the tenth report of the router's extra iterations
+88% of about 20,000 overflowing routing cells lay over them, where the capacity was 0.
+
+We ran it again with the box block settings of the Layout section on ``bd02e24``, whose
+RTL is that of ``f43fd05``, with ``syn/synth.sh LAYOUT=1 UNIT=uk_fabric NUM_PORTS=16``
+(the fabric step of ``make pnr``) and three threads beside other runs.
+
+* The box block met on its own, with 5,266 cells and 90,286 um2 in a block of 619 um on
+  a side (28.0%), setup 1.12 / 6.52 ns, hold 0.47 / 0.19 ns, recovery 6.51 / 8.66 ns and
+  removal 1.03 / 0.50 ns, every net routed and 0 violations. Global routing filled 35%
+  of Metal2 and 27% of Metal3 of the half left to it, and detailed routing went 216,
+  159, 3, 0. The box and its abstract took 9 minutes.
+* The fabric placed its 40 boxes (15.3 mm2) on a die of 6.28 mm on a side, against
+  10.0 mm2 on 5.09 mm before.
+* Global routing now has Metal4 and Metal5 over the boxes. The table below gives the
+  router's congestion reports. The overflow left is horizontal and lies over the boxes,
+  where Metal5 is the only horizontal layer and offers 6 tracks in a routing cell of
+  7.2 um, against 16 beside them.
+
+.. list-table:: Global routing of the fabric, congestion reports of the extra iterations
+   :header-rows: 1
+
+   * - report
+     - overflowing routing cells
+     - over the boxes
+     - total overflow
+   * - 5th
+     - 6,180
+     - 87%
+     - 8,237
+   * - 10th
+     - 4,613
+     - 89%
+     - 6,106
+   * - 15th
+     - 2,456
+     - 92%
+     - 2,897
+   * - 20th
+     - 3,311
+     - 92%
+     - 3,927
+   * - 25th
+     - 1,995
+     - 89%
+     - 2,095
+
+Global routing did not converge. It was still in its 27th extra iteration of 30 about
+2 h 15 min after it started, with 1,995 overflowing routing cells in its 25th report, and
+the run was stopped there, so detailed routing was not reached and the run has no routed
+figures. This was the second attempt at the fabric's layout, and it missed. The run used
+the fabric RTL of ``f43fd05``. The current ``uk_fabric`` adds the purge for a port behind
+a bypassed stage-m box (five flip-flops per port, outside the boxes) and has not been
+through the flow.
+
+The timing of the fabric was not measured after routing. The flow's report after clock
+tree synthesis, with placement parasitics, had a worst setup slack of -19.93 ns and a
+worst hold slack of -2.90 ns at the slow corner. Two causes can be read from its paths:
+
+* The clock reaches the boxes and flip-flops 5.5 to 5.8 ns after ``clk_i`` on this die,
+  while the port delays are given against the ideal clock, so paths from input ports
+  fail hold and paths to output ports fail setup.
+* The worst setup path runs from a stage-m switch register into ``in_dead_i`` of a box,
+  through the box to its ``in_rsp_o``, and on to ``fabric_tx_rsp_o`` over a net that
+  the resizer left without a buffer, with 12.1 ns of wire delay and a 24 ns slew at the
+  port in that estimate.
 
 Gate-level checks
 =================
@@ -463,7 +527,7 @@ Not done
 * The block is not laid out. The stitched timing is before placement with no wire load
   (whole block, above). Whether the paths between units close once buffered and routed
   across the die is not measured.
-* The fabric at 16 ports has no finished layout (Layout). The links between boxes are
-  timed only by ``make synth``.
+* The fabric at 16 ports has no routed layout (Fabric at 16 ports). The links between
+  boxes are timed only by ``make synth``.
 * Recovery and removal are checked only in the layout runs that finished, and are not
   recorded for ``uk_csr``.
