@@ -463,10 +463,14 @@ RTL is that of ``f43fd05``, with ``syn/synth.sh LAYOUT=1 UNIT=uk_fabric NUM_PORT
      - 89%
      - 2,095
 
-Global routing did not converge. It was still in its 27th extra iteration of 30 about
-2 h 15 min after it started, with 1,995 overflowing routing cells in its 25th report, and
-the run was stopped there, so detailed routing was not reached and the run has no routed
-figures. This was the second attempt at the fabric's layout, and it missed. The run used
+Global routing had not converged when the run was stopped, in its 29th extra iteration
+of 30, after 2 h 29 min, with 1,995 overflowing routing cells in its 25th report.
+Floorplan, placement and clock tree synthesis before it took 34 minutes, and the fabric
+had 43,524 instances (5,629 of them hold buffers) and 42% of its core in use after clock
+tree synthesis. There is no detailed routing, no DRC count and no timing after routing.
+Opening Metal4 and Metal5 over the boxes brought the tenth report down from about 20,000
+overflowing routing cells to 4,613, but with this placement of the boxes the horizontal
+capacity over them did not carry the links within 29 iterations. This was the second attempt at the fabric's layout, and it missed. The run used
 the fabric RTL of ``f43fd05``. The current ``uk_fabric`` adds the purge for a port behind
 a bypassed stage-m box (five flip-flops per port, outside the boxes) and has not been
 through the flow.

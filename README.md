@@ -163,7 +163,7 @@ cause of the earlier stalls (`doc/synthesis.rst`, Routing):
 | `uk_ni_rx` | 64 | 5,331 | 121,436 | 43.7% | 4.17 / 6.92 | 0.47 / 0.20 | 8 | met |
 | `uk_fault_mgr` | 16 | 29,361 | 392,551 | 43.1% | 2.11 / 5.80 | 0.46 / 0.18 | 47 | met |
 | `uk_ni_tx` with two SRAM macros | 64 | 25,219 | 481,232 | 41.6% | 0.69 / 6.37 | 0.19 / 0.12 | 41 | met |
-| `uk_fabric` above its box block | 16 | | | | | | | missed in two attempts: the box block, now routed on Metal2 and Metal3 only, met alone, but global routing of the fabric still overflowed (1,995 routing cells in its 25th extra iteration, 89% over the boxes) when it was stopped after about 2 h 15 min, on the fabric RTL of f43fd05 |
+| `uk_fabric` above its box block | 16 | | | | | | | missed in two attempts: the box block, now routed on Metal2 and Metal3 only, met alone, but global routing of the fabric still overflowed (1,995 routing cells in its 25th extra iteration, 89% over the boxes) when it was stopped in its 29th iteration of 30 after 2 h 29 min, on the fabric RTL of f43fd05 |
 | `uk_csr` | 64 | 38,752 | 545,997 | 45.9% | 1.20 / 6.53 | 0.47 / 0.19 | 139 | met |
 
 Each met row was run on a revision whose RTL of that unit and whose flow settings are
@@ -237,7 +237,7 @@ Not built yet:
   an abstract open on Metal4 and Metal5, so the fabric can cross the boxes there: the
   overflow of global routing fell from about 20,000 to 1,995 routing cells, still 89%
   over the boxes, where Metal5 is the only horizontal layer, and the run was stopped in
-  global routing after about 2 h 15 min (`doc/synthesis.rst`, Fabric at 16 ports). That
+  global routing in its 29th extra iteration of 30, after 2 h 29 min (`doc/synthesis.rst`, Fabric at 16 ports). That
   run used the fabric RTL of f43fd05; this landing's fabric (the purge behind a bypassed
   stage-m box) has not been through the flow. Its report after clock-tree synthesis had
   -19.93 ns of setup and -2.90 ns of hold at the slow corner, from a clock that reaches
