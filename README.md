@@ -242,8 +242,12 @@ Not built yet:
   stage-m box) has not been through the flow. Its report after clock-tree synthesis had
   -19.93 ns of setup and -2.90 ns of hold at the slow corner, from a clock that reaches
   the boxes 5.5 to 5.8 ns late against port delays given to the ideal clock and an
-  unbuffered net to `fabric_tx_rsp_o`. The fabric at 8 ports was not run, and the links
-  between boxes are timed only by `make synth`, before placement.
+  unbuffered net to `fabric_tx_rsp_o`. Not tried yet: keeping less routing capacity back
+  over the boxes, which have no cell pins there, placing the boxes by stage with channels
+  between them, a denser box block (its Metal2 and Metal3 were 35% and 27% full), and
+  port delays that include the clock latency of a die of this size. The box's timing
+  model has no coupling from fabric wires over it. The fabric at 8 ports was not run, and
+  the links between boxes are timed only by `make synth`, before placement.
 - The fast-corner hold slack after layout is 0.12 ns in `uk_ni_tx` and 0.18 ns in
   `uk_fault_mgr`: met, but under the flow's 0.2 ns repair margin.
 
