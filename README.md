@@ -206,9 +206,10 @@ Tests that fail stay in the suite and are listed in `dv/known_issues.txt`.
 
 Failing tests (`dv/known_issues.txt`): none at this landing.
 
-Known defects of the interconnect: none open. The four found by top-level simulation
-at the previous landing are mended, each with a top-level test that failed on the RTL
-before its mend (`test_faults.test_stagem_box_label_refuses_both_ports`,
+Known defects of the interconnect: none open. The defects of stage-m box labels in path
+choice, injection credits behind a dead level-m link, the multicast token of a head that
+leaves without a tree and the ports' stage-m enables during a fault update are mended,
+each with a top-level test that fails on the RTL before its mend (`test_faults.test_stagem_box_label_refuses_both_ports`,
 `test_faults.test_stagem_box_and_link_labels_refuse_only_cut_pairs`,
 `test_end_to_end.test_multicast_token_after_refused_head`,
 `test_end_to_end.test_multicast_token_after_copies_only_head`,
