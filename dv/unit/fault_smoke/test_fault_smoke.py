@@ -639,6 +639,13 @@ class PortWatch:
             elif any(cut >> through & 1 for through in boxes):
                 self.into_cut.add((start, end))
 
+    async def follow(self, cycles):
+        """Sample the ports' state after each of the next cycles."""
+        for _ in range(cycles):
+            await RisingEdge(self.bench.dut.clk_i)
+            await ReadOnly()
+            self.sample()
+
     def check(self, pair):
         assert not self.refused, \
             f"{len(self.refused)} pairs refused, for example {sorted(self.refused)[:4]}"
@@ -723,28 +730,19 @@ async def test_cut_box_kept_by_region_update(dut):
     bench.sw_labels[1] = Label(2, 45)
     bench.sw_stagem = 1 << box
     await bench.commit()
-    for _ in range(40):
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        watch.sample()
+    await watch.follow(40)
     assert bench.labels()[0] == Label(3, 10) and bench.stagem_faults() == 1 << box
 
     # same masks on the lower half: the region update is published on its own
     await bench.switch(0, 0x1F, masks)
-    for _ in range(SETTLE):
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        watch.sample()
+    await watch.follow(SETTLE)
     assert len(bench.pulses) == 1
     assert bench.labels()[0] == Label(3, 10)
     assert bench.enables() >> box & 1, "the region update dropped the cut box at the ports"
     assert not bench.port_flags() >> box & 1
 
     await bench.drive("rx_fault_stale_i", 0)
-    for _ in range(SETTLE):
-        await RisingEdge(dut.clk_i)
-        await ReadOnly()
-        watch.sample()
+    await watch.follow(SETTLE)
     watch.check((source, dest))
     check_published(bench, after, gens=[1] * NUM_PORTS)
 
