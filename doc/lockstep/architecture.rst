@@ -270,7 +270,7 @@ c3 of the beat) and drives its outputs from the next edge.
   hold, and one whose acknowledge is then seen low gets run. When every live replica is in
   run or retired, it pulses ``resume`` with ``sync`` and ``restart`` set to the live set.
   Before the first commit a split instead sets discard for one cycle, then align, and
-  resumes with the live set.
+  resumes with ``sync`` and ``restart`` set to the live set.
 - Resync. On a commit whose vote event has ``targets``, it raises the targets' requests
   with the committed checkpoint and a source, runs the same ingress sequence on them and
   leaves the in-sync replicas in run, where back-pressure holds them. When every target
@@ -280,9 +280,11 @@ c3 of the beat) and drives its outputs from the next edge.
 - Leaving sync. On a vote event with ``leave`` set it sets those replicas' ingress to
   discard. The vote has already dropped them from its in-sync set.
 - Stop. Enable falls, every ingress goes to hold, and no request is raised. A restart
-  leaves through the rollback sequence, or, before the first commit of an alignment or
-  with no live replica, through a ``realign`` pulse with the readmitted replicas made
-  live. When that leaves too few live replicas, the controller stops again at once.
+  that arrives while a handshake is still ending is held in a flop until every handshake
+  is idle. A restart leaves through the rollback sequence, or, before the first commit of
+  an alignment or with no live replica, through a ``realign`` pulse with the readmitted
+  replicas made live, and ``sync`` and ``restart`` set to the live set. When that leaves
+  too few live replicas, the controller stops again at once.
 
 The rollback and resync sequences are the ones checked in the protocol model of the
 protocol note. Where the two notes differ, the interface note decides.

@@ -268,9 +268,11 @@ completes. A resync that fails retires it again.
 Restart
 -------
 
-A restart is a ``COMMAND`` write with bit 8 set, taken only in the stopped state. It clears
-the rollback count, rolls every live replica back to the last committed checkpoint and, once
-that rollback has completed, resynchronizes every pending replica from that checkpoint
+A restart is a ``COMMAND`` write with bit 8 set, taken only in the stopped state. A
+handshake can still be ending after a stop (Stop). A restart written then is held, with
+``STATUS`` still showing the stopped state, and is carried out as soon as every handshake
+has ended. It clears the rollback count, rolls every live replica back to the last
+committed checkpoint and, once that rollback has completed, resynchronizes every pending replica from that checkpoint
 with a restored live replica as its source (the retry uses another live replica). A
 source that is still being rolled back could not yet give the checkpoint's state
 (lockstep protocol note, LS-3). The
@@ -375,7 +377,7 @@ case                                                                            
 a split at the first beat after a marker, while that commit is being taken                            the commit is taken first, so the rollback restores the checkpoint just committed and the rollback count starts from zero
 an agreed marker and a replay mismatch of the beat before it                                          the mismatch wins, so the epoch does not commit and the controller stops
 a split during a replay                                                                               another rollback, counted, the release count kept
-a replay mismatch while a rollback or resync handshake is under way                                   the handshakes end, then the controller stops
+a replay mismatch while a rollback or resync handshake is under way                                   the controller stops at once, and the handshakes under way end as in Stop
 a marker and a skew expiry in one cycle                                                               the marker is voted without the timed-out replica, which leaves sync and is resynchronized at this commit
 a marker agreed with a dissent that brings the dissenter's score to the threshold                     the replica is retired, not resynchronized
 an acknowledge timeout in the cycle of the acknowledge                                                the acknowledge is taken
@@ -385,7 +387,7 @@ a second fault during a rollback (an acknowledge timeout)                       
 a second fault during a resync (the source stalls)                                                    the target times out and is tried once from the other in-sync replica
 a readmit written during a handshake                                                                  the replica becomes pending and is resynchronized at the next commit, not in the handshake under way
 a readmit arriving in the cycle in which that replica is retired                                      ignored, because the replica was live when it arrived
-a restart written during a handshake                                                                  refused, because the controller is never stopped while a handshake is under way
+a restart written during a handshake                                                                  held until every handshake has ended, then carried out (Restart)
 a readmit and a restart in one write                                                                  readmit first, then the restart resynchronizes it
 a readmit that completes within 4 cycles of the vote of a marker                                      order free, the replica is resynchronized at that commit or at the next one
 a reset in mid-epoch                                                                                  see Reset
@@ -429,8 +431,8 @@ Where the plan left a choice, we chose what a user of such a block would expect:
   the skew timer would count, so a silent set of replicas never times out.
 - Before the first commit a split aligns again rather than rolling back, and counts
   against the rollback limit.
-- The controller stops only after the handshakes under way have ended, so a restart never
-  meets a handshake.
+- A restart that meets a handshake still ending after the stop is held, not refused,
+  because software restarts on the stop interrupt and cannot see the handshake.
 - A readmitted replica is pending and takes no part in rollbacks until its resync.
 - A buffered beat with an uncorrectable error is dropped during replay without a compare,
   because the same stored error would stop every later restart.

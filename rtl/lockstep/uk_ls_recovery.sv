@@ -62,6 +62,8 @@ module uk_ls_recovery
   logic [NumReplicas-1:0] done_d;
   logic [NumReplicas-1:0][ScoreWidth-1:0] score_q;
   logic [NumReplicas-1:0][ScoreWidth-1:0] score_d;
+  logic restart_held_q;  // written while a handshake still ends
+  logic restart_held_d;
   logic realign;
 
   // HANDSHAKES
@@ -122,6 +124,8 @@ module uk_ls_recovery
   logic [TimeoutWidth-1:0] ack_limit;
   logic                    handshakes_idle;
   logic                    single_allowed;
+  logic                    restart_asked;
+  logic                    restart_taken;
 
   assign ack_limit = (csr_all_cfg_i.ack_timeout == '0) ? TimeoutWidth'(1'b1) :
       csr_all_cfg_i.ack_timeout;
@@ -133,6 +137,13 @@ module uk_ls_recovery
       if (handshake_q[r] != HANDSHAKE_IDLE) handshakes_idle = 1'b0;
     end
   end
+
+  // A late acknowledge can still be in its release after a stop. A restart written then is
+  // held until every handshake has ended, because the write was accepted without error.
+  assign restart_asked = (csr_recovery_command_i.restart || restart_held_q) &&
+      state_q == STATE_STOP;
+  assign restart_taken = restart_asked && handshakes_idle;
+  assign restart_held_d = restart_asked && !handshakes_idle;
 
   // NEXT STATE
   always_comb begin
@@ -254,7 +265,7 @@ module uk_ls_recovery
     // Restart
     // With no live replica there is nothing to roll back and no source for a resync, so the
     // readmitted replicas align again, and too few of them stop the controller once more.
-    if (csr_recovery_command_i.restart && state_q == STATE_STOP && handshakes_idle) begin
+    if (restart_taken) begin
       rollbacks_d = '0;
       if (committed_q && live_q != '0) begin
         do_rollback = 1'b1;
@@ -470,7 +481,7 @@ module uk_ls_recovery
     control_d.single = single_allowed && count_ones(live_d) == SetCountWidth'(1);
     control_d.resume = do_resume;
     control_d.sync = live_d & ~left_d;
-    control_d.restart = do_realign ? '0 : done_d & live_d;
+    control_d.restart = do_realign ? live_d : done_d & live_d;
 
     // Ingress modes
     for (int unsigned r = 0; r < NumReplicas; r++) begin
@@ -504,6 +515,7 @@ module uk_ls_recovery
       targets_q <= '0;
       done_q <= '0;
       score_q <= '0;
+      restart_held_q <= 1'b0;
       handshake_q <= '{default: HANDSHAKE_IDLE};
       command_q <= '{default: COMMAND_ROLLBACK};
       source_q <= '0;
@@ -527,6 +539,7 @@ module uk_ls_recovery
       targets_q <= targets_d;
       done_q <= done_d;
       score_q <= score_d;
+      restart_held_q <= restart_held_d;
       handshake_q <= handshake_d;
       command_q <= command_d;
       source_q <= source_d;

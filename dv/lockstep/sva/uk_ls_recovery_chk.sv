@@ -18,7 +18,8 @@ module uk_ls_recovery_chk
     input logic                  [NumReplicas-1:0] live_q,
     input logic                  [NumReplicas-1:0] pending_q,
     input logic                  [NumReplicas-1:0] targets_q,
-    input logic                                    handshakes_idle
+    input logic                                    handshakes_idle,
+    input logic                                    restart_held_q
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -40,13 +41,15 @@ module uk_ls_recovery_chk
   logic [NumReplicas-1:0] request_before_q;
   logic [NumReplicas-1:0] resync_rise;
   logic [NumReplicas-1:0] resync_open_q;  // from the rise of a resync until the vote resumes
+  logic                   restart_asked;
   logic                   restart_taken;
 
   assign agreed_marker = vote_all_event_i.valid && vote_all_event_i.marker &&
       vote_all_event_i.outcome inside {OUTCOME_AGREED, OUTCOME_AGREED_DISSENT, OUTCOME_SINGLE};
   assign beat_voted = vote_all_event_i.valid && !agreed_marker;
   assign resync_rise = ls_replica_request_o & ls_replica_command_o & ~request_before_q;
-  assign restart_taken = csr_recovery_command_i.restart && state_q == STATE_STOP && handshakes_idle;
+  assign restart_asked = (csr_recovery_command_i.restart || restart_held_q) && state_q == STATE_STOP;
+  assign restart_taken = restart_asked && handshakes_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,6 +87,11 @@ module uk_ls_recovery_chk
       state_q inside {STATE_RESYNC, STATE_STOP});
 
   // RESTART
+  // A restart accepted in the stopped state is carried out or held, never dropped
+  a_restart_held :
+  assert property (restart_asked && !handshakes_idle |=> restart_held_q);
+  a_restart_held_only_stopped :
+  assert property (restart_held_q |-> state_q == STATE_STOP);
   a_restart_taken :
   assert property (restart_taken |=> recovery_csr_event_o.rollback || recovery_csr_event_o.realign);
   a_restart_without_live_aligns :

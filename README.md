@@ -466,10 +466,6 @@ Known issues of the lockstep controller:
   testbench's replicas never do, and memory errors are not injected at the top level.
 - Not tested: a configuration commit while voting and clearing `SINGLE_ENABLE` while one
   replica runs alone.
-- A restart written while a replica's handshake is still in its guard wait after a stop
-  is dropped with no `PSLVERR` and no effect.
-- After an alignment the vote times the first heads with `SKEW_LIMIT`, where the interface
-  note (Timers) gives `RESTART_TIMEOUT` (found by reading, no test).
 - An alignment that leaves fewer than two live replicas, with single-replica operation
   not allowed, stops again at once with too few live replicas.
 - A retired replica that holds acknowledge high blocks a restart, and if it is readmitted
