@@ -144,6 +144,36 @@ def test_restart_with_no_live_replica_aligns_again():
     assert result.egress == released + stream.stream(4)
 
 
+def stopped_in_alignment(stream, late):
+    """A and B corrupt the markers of epochs 0 and 1, so the rollback limit of 1 stops the
+    block before any commit. C's marker of epoch 2 comes late at the restart's alignment."""
+    faults = [Fault(replica, kinds.CORRUPT_MARKER, epoch=epoch, value=(replica + 1) << 16)
+              for replica in (0, 1) for epoch in (0, 1)]
+    faults.append(Fault(2, kinds.LATE_MARKER, epoch=2, delay=late))
+    model = Lockstep(stream, faults, Settings(rollback_limit=1, retire_threshold=0, restart_timeout=400))
+    result = model.run()
+    assert result.stopped == STOP_ROLLBACK_LIMIT and result.egress == []
+    model.restart()
+    return model.run()
+
+
+def test_late_marker_after_restart_within_restart_timeout():
+    stream = program()
+    result = stopped_in_alignment(stream, 399)
+    assert result.counters["timeout"] == 0 and result.commands == []
+    assert result.insync == (0, 1, 2)
+    assert result.egress == stream.stream(3)
+
+
+def test_late_marker_after_restart_past_restart_timeout():
+    stream = program()
+    result = stopped_in_alignment(stream, 400)
+    assert result.counters[("timeout", 2)] == 1
+    assert result.records["DISSENT"].code == DISSENT_TIMEOUT
+    assert [(c.replica, c.kind, c.epoch) for c in result.commands] == [(2, RESYNC, stream.checkpoint(2))]
+    assert result.egress == stream.stream(3)
+
+
 def test_states():
     stream = program()
     assert run(stream).state == STATE_RUN

@@ -43,6 +43,8 @@ class Replica:
         self.hold_epoch = None  # program epoch the replica waits in front of
         self.hold_position = None  # program position (epoch, offset) the replica waits in front of
         self.eager = eager  # first beat in the cycle acknowledge falls
+        self.ack_hold = 0  # extra cycles acknowledge stays high once the request is seen low
+        self.ack_hold_left = 0
 
     # STREAM
     def drive(self, accepted):
@@ -102,9 +104,12 @@ class Replica:
             if self.countdown <= 0 and not (copying and source.state in (RESTORING, ACKNOWLEDGED)):
                 self._restore()
                 self.acknowledge = 1
+                self.ack_hold_left = self.ack_hold
                 self.state = ACKNOWLEDGED
         elif self.state == ACKNOWLEDGED:
-            if not request and not self.stream.held_ack:
+            if not request and not self.stream.held_ack and self.ack_hold_left:
+                self.ack_hold_left -= 1
+            elif not request and not self.stream.held_ack:
                 self.acknowledge = 0
                 self.countdown = self.stream.restart_delay
                 self.state = RUNNING if self.eager and not self.countdown else RESTARTING

@@ -203,7 +203,13 @@ class Lockstep:
         self.synchronized = False
         for replica in self.live_set():
             self.insync[replica] = True
-            self.streams[replica].skip_to_marker()
+            stream = self.streams[replica]
+            stream.skip_to_marker()
+            # The first head after an alignment is timed by the restart timeout.
+            token = stream.peek()
+            if isinstance(token, Beat) and token.marker and \
+                    stream.marker_delay() >= max(1, self.settings.restart_timeout):
+                stream.stuck = True
 
     # VOTING
     def step(self):

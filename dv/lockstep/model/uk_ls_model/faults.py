@@ -16,8 +16,9 @@ BAD_SOURCE = "bad_source"  # a resync from this replica never completes at its t
 SLOW_RESTART = "slow_restart"  # first beat after the restore comes late
 SLOW_ACK = "slow_ack"  # acknowledges the request after `delay` cycles
 HELD_ACK = "held_ack"  # acknowledges the request and never lowers acknowledge again
+LATE_MARKER = "late_marker"  # first head at an alignment comes `delay` timer cycles after the others'
 
-STREAM_KINDS = (CORRUPT_BEAT, CORRUPT_MARKER, MISSING_BEAT, EXTRA_BEAT, EXTRA_MARKER, STALL, FRAMING)
+STREAM_KINDS = (CORRUPT_BEAT, CORRUPT_MARKER, MISSING_BEAT, EXTRA_BEAT, EXTRA_MARKER, STALL, FRAMING, LATE_MARKER)
 COMMAND_KINDS = (NO_ACK, SLOW_RESTART, SLOW_ACK, HELD_ACK)
 ALL_KINDS = STREAM_KINDS + COMMAND_KINDS + (BAD_SOURCE,)
 
@@ -26,13 +27,15 @@ ALL_KINDS = STREAM_KINDS + COMMAND_KINDS + (BAD_SOURCE,)
 class Fault:
     """One fault of one replica.
 
-    Stream faults sit at a program position (epoch, offset; a corrupted marker ignores the
-    offset) and hit in one attempt at that epoch, or in every attempt when attempt is None.
+    Stream faults sit at a program position (epoch, offset; a corrupted or late marker
+    ignores the offset) and hit in one attempt at that epoch, or in every attempt when
+    attempt is None.
     The attempt is the number of rollbacks the replica has acknowledged to the checkpoint
     just before the epoch, so a rollback clears a fault of the epoch it re-executes while a
     resync, or a pass the ingress discarded, does not. Command faults hit the replica's
     request number `request` (counted from 0, every rollback and resync). A slow restart
-    delays the first beat after that request's restore by `delay` cycles.
+    delays the first beat after that request's restore by `delay` cycles. A late marker is
+    the replica's first head at an alignment, `delay` timer cycles after another replica's.
     """
 
     replica: int
@@ -48,7 +51,7 @@ class Fault:
     def hits(self, epoch, offset, attempt):
         if self.attempt is not None and self.attempt != attempt:
             return False
-        if self.kind == CORRUPT_MARKER:
+        if self.kind in (CORRUPT_MARKER, LATE_MARKER):
             return self.epoch == epoch
         return (self.epoch, self.offset) == (epoch, offset)
 
@@ -196,6 +199,10 @@ class ReplicaStream:
         self.ack_delay = max(delays) if delays else None
         self.held_ack = any(fault.kind == HELD_ACK and fault.request == number for fault in self.faults)
         return True
+
+    def marker_delay(self):
+        """Timer cycles by which the marker at the current position comes late at an alignment."""
+        return max((fault.delay for fault in self._faults(LATE_MARKER, self.epoch, 0)), default=0)
 
     def restore(self, program_epoch, rollback):
         if rollback:
