@@ -53,7 +53,7 @@ removal out.
 Results
 -------
 
-The figures come from ``make synth-lockstep`` on revision ``b59f6fe`` with three threads.
+The figures come from ``make synth-lockstep`` on revision ``00be9e0`` with three threads.
 Slacks are in ns and are the worst over all data paths, with ideal clocks and no wire
 load. The cell count includes the macros, and the area is the sum of cell and macro
 areas (the three macros take about 575,000 um2 of it).
@@ -61,15 +61,15 @@ areas (the three macros take about 575,000 um2 of it).
 ============================== ===========
 item                           value
 ============================== ===========
-cells                          28,669
-area (um2)                     1,157,812
+cells                          28,578
+area (um2)                     1,158,115
 macros                         3
 setup, slow                    1.83
-setup, fast                    8.38
+setup, fast                    8.25
 hold, slow                     -0.57
 hold, fast                     -0.20
 hold at flip-flops and outputs 0.07 slow, -0.09 fast
-run time                       2.0 min, 0.25 GB peak
+run time                       1.1 min, 0.24 GB peak
 ============================== ===========
 
 * The worst setup path starts at the port A read data of the 1024x32 macro, which comes

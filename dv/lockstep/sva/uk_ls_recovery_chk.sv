@@ -48,7 +48,8 @@ module uk_ls_recovery_chk
       vote_all_event_i.outcome inside {OUTCOME_AGREED, OUTCOME_AGREED_DISSENT, OUTCOME_SINGLE};
   assign beat_voted = vote_all_event_i.valid && !agreed_marker;
   assign resync_rise = ls_replica_request_o & ls_replica_command_o & ~request_before_q;
-  assign restart_asked = (csr_recovery_command_i.restart || restart_held_q) && state_q == STATE_STOP;
+  assign restart_asked = (csr_recovery_command_i.restart || restart_held_q) &&
+      state_q == STATE_STOP;
   assign restart_taken = restart_asked && handshakes_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

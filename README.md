@@ -435,14 +435,13 @@ Measured results of the lockstep controller, against the targets of its plan:
 | last replica's beat valid to that beat's egress valid (`test_ls_perf.test_ls_perf_latency`) | at most 8 cycles | 5 cycles, worst over 25 beats |
 | one faulty replica in three (corrupted beat or marker, missing beat, stall past the skew limit, no acknowledge) (`test_ls_faults`) | egress identical to the fault-free run, replica resynced at the next commit | identical, checked beat by beat against the model in each test |
 | two replicas that disagree, or a split of three (`test_ls_voting`, `test_ls_random`) | rollback, egress still the fault-free stream once and in order | as the target, on the fixed seeds of the tests |
-| the block's top-level tests and model checks (`make test-lockstep`) | all pass | 216 passed, one listed known issue (`python dv/lockstep/run_tests.py` on this revision's lockstep RTL) |
+| the block's top-level tests and model checks (`make test-lockstep`) | all pass | 220 passed, one listed known issue (`python dv/lockstep/run_tests.py` on this revision's lockstep RTL) |
 | Murphi protocol models (`MODEL_ONLY=ls_ make model`, `doc/lockstep/protocol.rst`) | every check holds, each run under 5 minutes | 7 runs pass (708 to 419,604 states, at most 30 s each on 2 threads of a loaded machine), and each of the 9 variant runs that leave out one rule fails with its named error |
-| setup slack at 12.5 ns, slow / fast corner, before placement (`make synth-lockstep`) | at least 0 | 1.83 / 8.38 ns (28,669 cells, 1.16 mm², three SRAM macros) |
+| setup slack at 12.5 ns, slow / fast corner, before placement (`make synth-lockstep`) | at least 0 | 1.83 / 8.25 ns (28,578 cells, 1.16 mm², three SRAM macros) |
 | hold slack before placement, slow / fast (`make synth-lockstep`) | at least 0 | -0.57 / -0.20 ns at the macros' data and address pins, left to the layout flow's hold repair |
 
-The test figures are from the `make test` of the two-core CI measurement below (revision
-85b46af), and the block's tests passed again, in the multi-core run, after the change
-to `uk_ls_epoch` that closed its timing. The
+The test figures are from `python dv/lockstep/run_tests.py` and the synthesis figures from
+`make synth-lockstep`, both on the current lockstep RTL. The
 replay compare of `uk_ls_epoch` was restructured to meet setup (`doc/lockstep/synthesis.rst`),
 with no cycle added.
 
