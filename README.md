@@ -183,21 +183,13 @@ Simulation speed and CI time:
 
 | figure | target | measured |
 |---|---|---|
-| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes, cut at 120 | missed, not finished: the coverage-instrumented top-level build alone took 58 min 30 s, and 2 of the 15 top-level test modules had ended when the run was stopped at 77 min |
-| `.ci/run` from a clean clone, 8 cores | about 30 minutes | 22 min 27 s, `642 passed, 0 failed` (185 top-level tests, 568 in `make test` with the unit benches, the model's and the lockstep controller's tests, 35 mutants killed, coverage, lint, elab and formal) |
+| `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes, cut at 120 | missed: 82 min 43 s, `646 passed, 0 failed` (the coverage-instrumented top-level build took about 39 minutes of it) |
+| `.ci/run` from a clean clone, 6 of 8 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | 28 min 0 s, `646 passed, 0 failed` (185 top-level tests, 572 in `make test` with the unit benches, the model's and the lockstep controller's tests, 35 mutants killed, coverage, lint, elab and formal) |
 
-The two-core run was made on revision 85b46af, whose tests and RTL of the interconnect
-are those of this landing, with `taskset -c 0,1 env -u HOME bash .ci/run` on one 8-core
-machine. The other six cores carried two or three layout runs and, from its 46th minute,
-the 6-core run below. By the stop, lint, elaboration, the model's tests (51
-passed), the lockstep controller's tests (214 passed) and every mutant (35 killed, two
-waived) had finished, 9 of the 13 proofs had passed, and the unit benches had passed 97
-tests and were still running.
-
-The 8-core run was made with `env -u HOME bash .ci/run` from a clean clone of 42b5e09,
-whose RTL and tests are this landing's (the later commits change only documents and
-the layout flow's files in `syn/`, which CI does not use), beside one layout run of
-three threads. The two-core figure was not measured again on this landing.
+Both runs were made with `env -u HOME bash .ci/run` from clean clones of d72b7fb, the
+RTL and tests of this landing, at once on one 8-core machine, the two-core run on cores 0
+and 1 and the other on cores 2 to 7. For its first 28 minutes the two-core run shared
+the machine's memory and disk with the other run.
 
 ## Known issues
 
@@ -253,15 +245,10 @@ Not built yet:
   `uk_fault_mgr`: met, but under the flow's 0.2 ns repair margin.
 
 Missed targets:
-- `.ci/run` does not fit two cores: the top-level build alone took 58 min 30 s there
-  (Measured results), against 75 minutes for the whole run and a CI cut at 120. The
-  changes of this landing (ccache shared with the mutant copies, blocks built first at
-  `-O2`, the mutants beside the tests at a lower priority, CPU-second time limits) were
-  measured on parts of the suite on a loaded machine (`doc/verification.rst`, CI cost),
-  not on a whole two-core run. Of the top build's CPU time, most goes to the parent's
-  C++ of the hierarchical build, and a top-level test spends 96% of its time in the
-  simulator. No step was cut to meet the target. A machine with two cores would not
-  land a run of this suite.
+- `.ci/run` takes 82 min 43 s on two cores (Measured results), against 75 minutes for
+  the whole run, and ends within the CI cut at 120. Of the top build's CPU time, most
+  goes to the parent's C++ of the hierarchical build, and a top-level test spends 96% of
+  its time in the simulator. No step was cut to meet the target.
 - `make elab` runs at 8 ports in CI. At 64 ports Yosys needs about 8 minutes and 5 GB to
   read the design.
 - Hold misses before placement at the SRAM pins of the transmitters (-0.66 ns slow,
@@ -363,8 +350,8 @@ Weaknesses found by the designers, the verifiers and review:
 - While a broadcast head waits in a box, unicast data heads wait on both outputs.
 - The fault manager's 448 link counters are about 113,000 cells.
 - The mutant runner's output reader can raise `ProcessLookupError` when it stops a row
-  whose process group has already exited (seen once in the CI run of this landing, row
-  verdicts unaffected: 35 killed).
+  whose process group has already exited (seen in the CI runs of the last two landings,
+  four times in the latest, row verdicts unaffected: 35 killed).
 - Some lines that every test runs are counted as never reached by Verilator's coverage
   (loop bodies in `always_comb` blocks and lines in functions), and a few arms have no
   test yet (`doc/verification.rst`, Coverage).
