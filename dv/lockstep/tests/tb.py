@@ -40,6 +40,15 @@ def field(vector, index, width):
     return vector >> (index * width) & ((1 << width) - 1)
 
 
+def markers_taken(tb):
+    """(replica, checkpoint) of every marker taken at an ingress in the current cycle."""
+    transfers = unsigned(tb.signal("in_tvalid")) & unsigned(tb.signal("in_tready"))
+    user = unsigned(tb.signal("in_tuser"))
+    data = unsigned(tb.signal("in_tdata"))
+    return [(replica, field(data, replica, DATA_WIDTH) & 0xFFFF) for replica in range(NUM_REPLICAS)
+            if transfers >> replica & 1 and field(user, replica, TUSER_WIDTH) >> USER_WIDTH & 1]
+
+
 def place(vector, index, width, value):
     mask = ((1 << width) - 1) << (index * width)
     return vector & ~mask | (value << (index * width)) & mask

@@ -2,12 +2,11 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import registers as regs
-from tb import (ACK_TIMEOUT, TEST_TIMEOUT_US, TUSER_WIDTH, Testbench, TestFailure, assert_fault_free, commands_seen,
-                field, setup, unsigned)
+from tb import (ACK_TIMEOUT, TEST_TIMEOUT_US, Testbench, TestFailure, assert_fault_free, commands_seen, markers_taken,
+                setup, unsigned)
 from uk_ls_model import Fault, Lockstep, Program, Settings
 from uk_ls_model import faults as kinds
 from uk_ls_model.schedules import split
-from uk_ls_model.stream import DATA_WIDTH, USER_WIDTH
 
 # C disagrees on its first data beat and never answers either resync, so it is retired.
 RETIRE_C = [Fault(2, kinds.CORRUPT_BEAT, epoch=1, offset=0), Fault(2, kinds.NO_ACK, request=0),
@@ -153,14 +152,8 @@ async def test_ls_restart_no_live_replica(dut):
     await tb.write("COMMAND", 1 << 8 | 1 << 1 | 1 << 0)
 
     await tb.cycles(40)
-    status = await tb.read("STATUS")
-    if status >> 12 & 0x7 == regs.STATE_STOPPED or status & 0x777 != 0x033:
-        tb.error(f"STATUS {status:#010x} 40 cycles after the restart, expected A and B live and in sync, "
-                 f"none pending, out of the stopped state")
-    tb.check()
-    await tb.finish()
-    assert [beat.stored() for beat in tb.egress] == [beat.stored() for beat in tb.expected.egress]
-    await tb.check_registers()
+    await check_restarted(tb, 0x777, 0x033, "40 cycles after the restart, expected A and B live and in sync")
+    await finish_as_model(tb)
 
 
 async def request_phase_cycle(tb, replica, seen):
@@ -228,9 +221,7 @@ async def test_ls_first_head_after_alignment_timed_by_restart_timeout(dut):
     record = await tb.read("DISSENT_RECORD")
     if record:
         tb.error(f"DISSENT_RECORD {record:#010x} after C's late marker, the model records no dissent")
-    await tb.finish()
-    assert [beat.stored() for beat in tb.egress] == [beat.stored() for beat in tb.expected.egress]
-    await tb.check_registers()
+    await finish_as_model(tb)
 
 
 @cocotb.test(timeout_time=TEST_TIMEOUT_US, timeout_unit="us")
@@ -263,12 +254,7 @@ async def test_ls_restart_held_until_late_acknowledge_released(dut):
     cocotb.start_soon(request_phase_cycle(tb, 2, acknowledge_cycle))
     await tb.start()
 
-    for _ in range(2000):
-        status = await tb.read("STATUS")
-        if status >> 12 & 0x7 == regs.STATE_STOPPED:
-            break
-    else:
-        raise TestFailure(f"cycle watchdog: not stopped, commands {tb.command_log}; errors {tb.errors[:5]}")
+    await regs.wait_stopped(tb, limit=2000)
     for replica in range(3):
         tb.model.readmit(replica)
     tb.model.restart()
@@ -289,11 +275,20 @@ async def test_ls_restart_held_until_late_acknowledge_released(dut):
     assert fall - rise == ack_high, f"C's acknowledge high for {fall - rise} cycles"
     assert written < fall, f"COMMAND written in cycle {written}, after C's acknowledge fell in cycle {fall}"
 
+    await check_restarted(tb, 0x707, 0x007, "60 cycles after the restart, expected all three live")
+    await finish_as_model(tb)
+
+
+async def check_restarted(tb, mask, expected, context):
+    """STATUS is out of the stopped state, with none pending and the masked sets as expected."""
     status = await tb.read("STATUS")
-    if status >> 12 & 0x7 == regs.STATE_STOPPED or status & 0x707 != 0x007:
-        tb.error(f"STATUS {status:#010x} 60 cycles after the restart, expected all three live, none pending, "
-                 f"out of the stopped state")
+    if status >> 12 & 0x7 == regs.STATE_STOPPED or status & mask != expected:
+        tb.error(f"STATUS {status:#010x} {context}, none pending, out of the stopped state")
     tb.check()
+
+
+async def finish_as_model(tb):
+    """The whole egress stream and the registers against the model."""
     await tb.finish()
     assert [beat.stored() for beat in tb.egress] == [beat.stored() for beat in tb.expected.egress]
     await tb.check_registers()
@@ -316,12 +311,7 @@ async def marker_transfers(tb, seen):
         await FallingEdge(tb.dut.clk_i)
         if tb.in_reset:
             continue
-        transfers = unsigned(tb.signal("in_tvalid")) & unsigned(tb.signal("in_tready"))
-        user = unsigned(tb.signal("in_tuser"))
-        data = unsigned(tb.signal("in_tdata"))
-        for replica in range(3):
-            if transfers >> replica & 1 and field(user, replica, TUSER_WIDTH) >> USER_WIDTH & 1:
-                seen.append((tb.cycle, replica, field(data, replica, DATA_WIDTH) & 0xFFFF))
+        seen += [(tb.cycle, replica, checkpoint) for replica, checkpoint in markers_taken(tb)]
 
 
 async def acknowledge_edges(tb, replica, seen):

@@ -4,10 +4,9 @@ from cocotb.triggers import FallingEdge, RisingEdge
 import registers as regs
 from ports import PORTS
 from replica import RUNNING
-from tb import (RESTART_TIMEOUT, TEST_TIMEOUT_US, TUSER_WIDTH, Testbench, TestFailure, assert_fault_free, field,
-                setup, unsigned)
+from tb import (RESTART_TIMEOUT, TEST_TIMEOUT_US, Testbench, TestFailure, assert_fault_free, markers_taken, setup,
+                unsigned)
 from uk_ls_model import Fault, Lockstep, Program, Record, Settings
-from uk_ls_model.stream import DATA_WIDTH, USER_WIDTH
 from uk_ls_model import faults as kinds
 from uk_ls_model.registers import REGISTERS, RO, RW, RW1C, WO, register_by_name
 from cocotbext.apb import ApbProt
@@ -246,12 +245,7 @@ class PortLog:
             await FallingEdge(tb.dut.clk_i)
             if tb.in_reset:
                 continue
-            transfers = unsigned(tb.signal("in_tvalid")) & unsigned(tb.signal("in_tready"))
-            user = unsigned(tb.signal("in_tuser"))
-            data = unsigned(tb.signal("in_tdata"))
-            for replica in range(3):
-                if transfers >> replica & 1 and field(user, replica, TUSER_WIDTH) >> USER_WIDTH & 1:
-                    self.markers.append((tb.cycle, replica, field(data, replica, DATA_WIDTH) & 0xFFFF))
+            self.markers += [(tb.cycle, replica, checkpoint) for replica, checkpoint in markers_taken(tb)]
             access = all(unsigned(apb[name]) for name in ("psel", "penable", "pwrite", "pready"))
             if access and unsigned(apb["paddr"]) == command_address:
                 self.commands.append(tb.cycle)
