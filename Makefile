@@ -146,29 +146,23 @@ mutants:
 # OpenROAD flow on IHP SG13G2, unit by unit from syn/config.mk and syn/uk_min.sdc (about
 # an hour); the whole block as one netlist was estimated at over ten hours.
 synth:
-	bash syn/synth_units.sh && bash syn/summary.sh
+	status=0; \
+	bash syn/synth_units.sh || status=1; \
+	bash syn/synth.sh UNIT=uk_lockstep || status=1; \
+	bash syn/summary.sh || status=1; \
+	exit $$status
 
 # The lockstep block in one run, from syn/lockstep/config.mk and uk_lockstep.sdc
 .PHONY: synth-lockstep
 synth-lockstep:
 	bash syn/synth.sh UNIT=uk_lockstep && bash syn/summary.sh
 
-# Layout of every unit through the whole OpenROAD flow, one run after another. Units
-# over 40,000 cells at 64 ports run at 16, and the fabric at 16 takes one hardened box
-# as a block. The fabric is synthesized with the box as a black box first, because the
-# box instances of a direct run keep parameters that the block's Liberty view lacks.
-# The block's netlist at 8 ports is then simulated in Icarus.
-FABRIC_NETLIST := $(CURDIR)/build/syn/uk_fabric/results/ihp-sg13g2/uk_fabric_n16/base/1_2_yosys.v
-PNR_RUNS := UNIT=uk_box UNIT=uk_ni_rx UNIT=uk_part_ctl UNIT=uk_ni_tx UNIT=uk_csr \
-	UNIT=uk_fault_mgr,NUM_PORTS=16 UNIT=uk_fabric,NUM_PORTS=16,NETLISTS=$(FABRIC_NETLIST)
-
+# Layout of every unit through the whole OpenROAD flow, several runs side by side
+# (syn/pnr.sh). Units over 40,000 cells at 64 ports run at 16, and the fabric at 16 takes
+# one hardened box as a block. The netlists of the block at 8 ports and of the lockstep
+# block are then simulated in Icarus.
 pnr:
-	status=0; \
-	bash syn/synth.sh UNIT=uk_fabric NUM_PORTS=16 BLACKBOXES=uk_box || status=1; \
-	for run in $(PNR_RUNS); do bash syn/synth.sh LAYOUT=1 $${run//,/ } || status=1; done; \
-	bash syn/summary.sh layout || status=1; \
-	bash syn/synth.sh GATES=1 UNIT=uk_min NUM_PORTS=8 && $(PYTHON) syn/gate_sim.py || status=1; \
-	exit $$status
+	PYTHON=$(PYTHON) bash syn/pnr.sh
 
 clean:
 	rm -rf build

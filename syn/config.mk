@@ -61,10 +61,11 @@ export CORNERS           = slow fast $(if $(filter block,$(HARDENED_BOX_ROLE)),t
 export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN AND PLACEMENT
-# The box block routes on two layers only (below), so it is spread out at a quarter of its
-# core and placed at a matching density.
+# The box block routes on two layers only (below), so it is spread out over a fixed
+# square at about a quarter of its core and placed at a matching density.
 BOX_BLOCK := $(filter block,$(HARDENED_BOX_ROLE))
-export CORE_UTILIZATION = $(if $(BOX_BLOCK),25,40)
+FABRIC_TOP := $(filter top,$(HARDENED_BOX_ROLE))
+export CORE_UTILIZATION = $(if $(HARDENED_BOX_ROLE),,40)
 # The platform margin leaves about 1 um between the supply ring and the die edge, where
 # the side pins on Metal3 touch the ring's via stacks. The margin is widened to keep
 # the pins clear of them.
@@ -75,6 +76,34 @@ export MAKE_TRACKS      = $(SYN_DIR)/make_tracks.tcl
 export FASTROUTE_TCL    = $(SYN_DIR)/fastroute.tcl
 export PLACE_DENSITY    = $(if $(BOX_BLOCK),0.35,0.60)
 export TNS_END_PERCENT  = 100
+
+# FABRIC FLOORPLAN
+# The fabric places its box blocks in one column per stage (syn/fabric_floorplan.tcl).
+# The vertical channels between the columns carry the links between stages, and the
+# horizontal channels and edges hold the fabric's own logic and its port buffers. The
+# die follows from the box side, the channels and the number of stages and rows.
+FABRIC_BOX_SIDE   := 620
+export FABRIC_CHANNEL_X := 280
+export FABRIC_CHANNEL_Y := 120
+export FABRIC_EDGE_X    := 300
+export FABRIC_EDGE_Y    := 240
+export FABRIC_STAGE_M   := $(shell echo 'l($(NUM_PORTS))/l(2) + 0.5' | bc -l | cut -d. -f1)
+FABRIC_ROWS   := $(shell echo '$(NUM_PORTS) / 2' | bc)
+FABRIC_WIDTH  := $(shell echo '2 * $(FABRIC_EDGE_X) + ($(FABRIC_STAGE_M) + 1) * $(FABRIC_BOX_SIDE) + $(FABRIC_STAGE_M) * $(FABRIC_CHANNEL_X)' | bc)
+FABRIC_HEIGHT := $(shell echo '2 * $(FABRIC_EDGE_Y) + $(FABRIC_ROWS) * $(FABRIC_BOX_SIDE) + ($(FABRIC_ROWS) - 1) * $(FABRIC_CHANNEL_Y)' | bc)
+
+ifneq ($(BOX_BLOCK),)
+export DIE_AREA  = 0 0 $(FABRIC_BOX_SIDE) $(FABRIC_BOX_SIDE)
+export CORE_AREA = 25 25 $(shell echo '$(FABRIC_BOX_SIDE) - 25' | bc) $(shell echo '$(FABRIC_BOX_SIDE) - 25' | bc)
+export IO_CONSTRAINTS = $(SYN_DIR)/io_sides.tcl
+endif
+ifneq ($(FABRIC_TOP),)
+export DIE_AREA  = 0 0 $(FABRIC_WIDTH) $(FABRIC_HEIGHT)
+export CORE_AREA = 25 25 $(shell echo '$(FABRIC_WIDTH) - 25' | bc) $(shell echo '$(FABRIC_HEIGHT) - 25' | bc)
+export IO_CONSTRAINTS = $(SYN_DIR)/io_sides.tcl
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/fabric_floorplan.tcl
+export MACRO_PLACE_HALO = 20 20
+endif
 
 # BOX BLOCK ROUTING LAYERS
 # The box block routes its signals on Metal2 and Metal3, so that the fabric can cross it on

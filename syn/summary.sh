@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Usage: syn/summary.sh after make synth, or syn/summary.sh layout after make pnr.
+# Usage: syn/summary.sh after make synth, or syn/summary.sh layout [run ...] after make pnr.
+# The layout table covers the named runs of build/pnr, every run if none is named.
 set -euo pipefail
 
 repo_dir=$(cd "$(dirname "$0")/.." && pwd)
@@ -15,17 +16,25 @@ run_time() {
 }
 
 # LAYOUT
-# A run signs off with every net routed, no router DRC violation and no negative
-# slack at either corner, recovery and removal included. A missing report fails it.
+# A run signs off at the 12.5 ns clock with every net routed, no router DRC violation
+# and no negative slack at either corner, recovery and removal included. A missing run
+# or report fails it.
 if [[ ${1:-} == layout ]]; then
+  shift
   status=0
+  runs=("$@")
+  if [[ ${#runs[@]} == 0 ]]; then
+    for work_dir in "$repo_dir"/build/pnr/*/; do
+      [[ -d $work_dir/reports ]] && runs+=("$(basename "$work_dir")")
+    done
+  fi
   printf '%-20s %7s %9s %5s %7s %7s %7s %7s %7s %7s %7s %7s %5s %5s %6s %6s %7s %s\n' \
     design cells area_um2 util slow_su slow_ho fast_su fast_ho slow_rec slow_rem \
     fast_rec fast_rem drc open rst_bf rst_fo minutes result
   # A fabric run also holds the run of its box block.
-  for work_dir in "$repo_dir"/build/pnr/*/; do
-    work_dir=${work_dir%/}
-    designs=${work_dir##*/}
+  for run in "${runs[@]}"; do
+    work_dir=$repo_dir/build/pnr/$run
+    designs=$run
     for block_dir in "$work_dir"/reports/ihp-sg13g2/"${work_dir##*/}"_*/; do
       [[ -d $block_dir ]] && designs+=" $(basename "$block_dir")"
     done
@@ -44,6 +53,9 @@ if [[ ${1:-} == layout ]]; then
       read -r minutes _ < <(run_time "$work_dir")
 
       result=met
+      if [[ $(value clock_period_ns) != 12.500 ]]; then
+        result=missed
+      fi
       for key in slow_setup_wns_ns slow_hold_wns_ns fast_setup_wns_ns fast_hold_wns_ns \
         slow_recovery_wns_ns slow_removal_wns_ns fast_recovery_wns_ns fast_removal_wns_ns; do
         slack=$(value $key)

@@ -27,10 +27,15 @@ for setting in "$@"; do
   esac
 done
 
+# The lockstep block has no port count.
+size=_n$num_ports
+if [[ $unit == uk_lockstep ]]; then
+  size=
+fi
 if [[ -n $layout ]]; then
-  work_dir=$repo_dir/build/pnr/$unit${stage:+_stage$stage}_n$num_ports
+  work_dir=$repo_dir/build/pnr/$unit${stage:+_stage$stage}$size
 elif [[ -n $gates ]]; then
-  work_dir=$repo_dir/build/gates/${unit}_n$num_ports
+  work_dir=$repo_dir/build/gates/$unit$size
 else
   work_dir=$repo_dir/build/syn/$unit${stage:+_stage$stage}$variant
 fi

@@ -39,6 +39,7 @@ foreach inst [$block getInsts] {
   set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $units_per_micron / $units_per_micron }]
 }
 puts $summary "design $::env(DESIGN_NICKNAME)"
+puts $summary [format "clock_period_ns %.3f" [get_property [get_clocks clk] period]]
 puts $summary "cells $cell_count"
 puts $summary "macros $macro_count"
 puts $summary [format "area_um2 %.0f" $area]

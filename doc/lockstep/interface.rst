@@ -55,7 +55,9 @@ signal                       dir width per replica meaning
 ============================ === ================= =====================================================================================
 
 The replicas, the sink and the APB master are on ``clk_i``. No output depends
-combinationally on an input.
+combinationally on an input. While ``ls_sink_tvalid_o`` is low, ``ls_sink_tlast_o`` and
+the error flag ``ls_sink_tuser_o[6]`` are low, and the other egress data bits are
+undefined.
 
 Beats, packets and markers
 ==========================

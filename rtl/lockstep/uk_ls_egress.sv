@@ -149,8 +149,10 @@ module uk_ls_egress
   assign egress_csr_memory_o = memory_q;
   assign ls_sink_tvalid_o    = queue_head_valid;
   assign ls_sink_tdata_o     = queue_head.beat.data;
-  assign ls_sink_tlast_o     = queue_head.beat.last;
+  // The queue storage has no reset, so last and the error flag are gated by valid to
+  // leave reset known.
+  assign ls_sink_tlast_o     = queue_head_valid && queue_head.beat.last;
   assign ls_sink_tdest_o     = queue_head.beat.dest;
-  assign ls_sink_tuser_o     = {queue_head.error, queue_head.beat.user};
+  assign ls_sink_tuser_o     = {queue_head_valid && queue_head.error, queue_head.beat.user};
 
 endmodule

@@ -30,3 +30,20 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 # CORNERS
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# FLOORPLAN AND PLACEMENT
+# The block takes the interconnect's layout settings (syn/config.mk).
+export CORE_UTILIZATION = 40
+export CORE_MARGIN      = 25
+export MAKE_TRACKS      = $(REPO_DIR)/syn/make_tracks.tcl
+export FASTROUTE_TCL    = $(REPO_DIR)/syn/fastroute.tcl
+export PLACE_DENSITY    = 0.60
+export TNS_END_PERCENT  = 100
+
+# LAYOUT
+# make pnr sets LAYOUT, and OpenROAD then reads the netlist flat. The power grid adds a
+# Metal5 grid over each SRAM macro to the platform grid.
+LAYOUT ?=
+export LAYOUT
+export OPENROAD_HIERARCHICAL = $(if $(LAYOUT),0,1)
+export PDN_TCL = $(REPO_DIR)/syn/pdn.tcl
