@@ -160,10 +160,15 @@ utilization of the unit runs, the block would need a die of about 12 mm on a sid
 Layout
 ======
 
-``make pnr`` takes each unit through the whole OpenROAD flow (floorplan, placement, clock
-tree, global and detailed routing, finishing) from the same configuration and
-constraints as ``make synth``. ``syn/synth.sh LAYOUT=1 UNIT=<unit>`` runs one unit in
-``build/pnr/<unit>_n<ports>``. The layout adds the following to synthesis:
+``make pnr`` takes each unit and the lockstep block through the whole OpenROAD flow
+(floorplan, placement, clock tree, global and detailed routing, finishing) from the same
+configuration and constraints as ``make synth``. ``syn/pnr.sh`` starts the runs three
+at a time (``PNR_JOBS``), the longest first, with three threads each
+(``SYNTH_THREADS``), and writes one log per run to ``build/pnr/logs``.
+``syn/synth.sh LAYOUT=1 UNIT=<unit>`` runs one unit in ``build/pnr/<unit>_n<ports>``,
+and ``UNIT=uk_lockstep`` the lockstep block in ``build/pnr/uk_lockstep`` from
+``syn/lockstep/config.mk``, which takes the settings below. The layout adds the
+following to synthesis:
 
 * OpenROAD reads the netlist flat (``OPENROAD_HIERARCHICAL = 0``).
 * The core utilization is 40% and the placement density 0.60.
@@ -197,8 +202,13 @@ settings of the box block and its abstract:
 
 * The box block routes its signals on Metal2 and Metal3 only (``MAX_ROUTING_LAYER``), and
   its pins lie on those layers at its edges.
-* With half the signal layers of a unit run, the box block is placed at a core
-  utilization of 25% and a placement density of 0.35. Its block is 619 um on a side.
+* With half the signal layers of a unit run, the box block is placed at a density of
+  0.35 on a fixed die of 620 um on a side with a 25 um margin, which puts the cells at
+  about 28% of the core. A fixed size lets the fabric's floorplan place the boxes on a
+  known grid.
+* The link inputs of the box block (``in_flit_i``, ``in_rsp_o``) lie on its left edge and
+  its link outputs (``out_flit_o``, ``out_rsp_i``) on its right edge
+  (``syn/io_sides.tcl``), facing the stages before and after it.
 * The flow writes a block's abstract with ``write_abstract_lef -bloat_occupied_layers``,
   which covers the whole block on every layer that holds any shape. The supply via stacks
   from the Metal1 rails to the TopMetal1 stripes leave pads on Metal4 and Metal5, so that
@@ -206,6 +216,20 @@ settings of the box block and its abstract:
   (flow target ``build_macros``), and ``syn/box_abstract.tcl`` replaces the obstructions
   on Metal4 and Metal5 by the exact shapes of an abstract written without bloat. The pads
   take 0.3% of Metal4 and 0.7% of Metal5 over the box.
+
+The fabric's floorplan follows the stages (``syn/fabric_floorplan.tcl``). The boxes
+of each stage form one column, stage m on the left and stage 0 on the right, so a link
+runs from one column to the next. Box b of a stage i below m sits in row b, because its
+two output links reach the boxes of stage i - 1 in row b and in the row that differs
+from b in bit i - 1. A stage-m box feeds the two boxes of stage m - 1 that hold its
+labels, so box b of stage m sits in row 2b, or in row 2b - 7 for the upper half of the
+eight rows at 16 ports, beside them. The columns are 280 um
+apart and the rows 120 um, and a margin of 300 um on the left and right and 240 um at
+the top and bottom holds the port buffers and the fabric's own logic. At 16 ports the
+die is 4,820 by 6,280 um for five columns of eight boxes. The injection ports lie on the
+left edge and the ejection ports on the right. ``clk_i`` enters at the middle of the left
+edge, because the clock tree's latency to the far corners of a die of this size is what
+the port delays must absorb.
 
 Routing
 -------
@@ -275,15 +299,17 @@ Sign-off
 
 * every signal net with two or more pins has a wire,
 * the detailed router's final violation count is 0,
-* setup and hold slack are not negative at the slow and the fast corner, at 12.5 ns,
+* the clock period read back from the routed design is 12.5 ns,
+* setup and hold slack are not negative at the slow and the fast corner,
 * recovery and removal slack at every asynchronous reset pin are not negative at either
   corner.
 
 The port delays apply to every port, ``rst_ni`` included, so a unit's reset is timed
 from its port through the buffered reset tree. The tree is traced back from the reset
 pins through the buffers and inverters that the flow inserted. ``syn/summary.sh
-layout`` prints the table from the reports and fails unless every run signs off. A run
-with a missing report counts as failed.
+layout`` prints the table from the reports and fails unless every run signs off.
+``make pnr`` names the runs it expects, so a run that is missing or has a missing report
+counts as failed, and ``make pnr`` fails with it.
 
 Results by unit
 ---------------

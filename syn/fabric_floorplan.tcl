@@ -5,7 +5,7 @@
 # the two stage m-1 boxes of its labels, so box b of stage m sits in row 2b, or in row
 # 2(b - rows/2) + 1 for the upper half, beside them.
 set block [ord::get_db_block]
-set site [lindex [[$block getRows] 0] getSite]
+set site [[lindex [$block getRows] 0] getSite]
 set site_width [ord::dbu_to_microns [$site getWidth]]
 set row_height [ord::dbu_to_microns [$site getHeight]]
 set core [$block getCoreArea]
