@@ -496,7 +496,9 @@ Gate-level checks
 ``-gno-specify``, and its SRAM models in their functional form, because their timing
 form takes its inputs through the specify block. The fabric's link taps keep their
 names through synthesis (``syn/blackboxes.tcl``), so the test forces a link where the
-RTL tests do. The tests are in ``syn/test_gates.py``.
+RTL tests do. The tests are in ``syn/test_gates.py``. The lockstep block's netlist gets
+the same kind of check, a reset from X and one top-level test, in the same ``make pnr``
+(lockstep synthesis note, Gate-level checks).
 
 On revision ``32c07f2`` the netlist has 207,769 cells and 4.32 mm2. Synthesis took 11
 minutes at 1.0 GB beside two layout runs, and the simulation under 2 minutes. The

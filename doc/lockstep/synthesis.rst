@@ -110,10 +110,56 @@ last replayed beat, and a compare one cycle later would miss both. The latency f
 last replica's beat to egress valid stays at 5 cycles (the target is at most 8), with
 one beat per cycle.
 
+Gate-level checks
+-----------------
+
+``make pnr`` synthesizes the block with ``syn/synth.sh GATES=1 UNIT=uk_lockstep``, which
+stops at the Yosys netlist in ``build/gates/uk_lockstep``, and then simulates that netlist
+in Icarus with ``python syn/gate_sim.py uk_lockstep``. The two commands can also be run by
+hand in that order. The simulation reads the PDK's standard-cell models with
+``-gno-specify`` and the functional models of the three buffer macros. No flip-flop or RAM
+word has an initial value, so each one is X until it is reset or written. The tests are
+in ``syn/test_gates_lockstep.py`` and use the lockstep testbench and reference model. The
+bound checkers are not part of the netlist, so no assertion runs.
+
+We ran both commands on revision ``4773a11``. The netlist has 28,565 cells with the
+macros, synthesis took 1.7 min at 0.18 GB with two threads, and the simulation took under
+10 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - result
+   * - ``test_gates_lockstep_reset_from_x``
+     - The inputs are idle, and all 12 control output bits are X before reset. Reset is
+       held for 5 cycles. In every reset cycle and in each of the 64 cycles after release,
+       each of them must be 0 or 1: ``tready`` and ``request`` of the three replicas,
+       ``tvalid``, ``tlast`` and the error flag ``tuser[6]`` of the egress, ``pready``,
+       ``pslverr`` and ``irq_o``. The test also checks the levels the interface note
+       gives: ``tready``, ``pready``, ``tvalid``, ``request`` and ``irq_o`` low up to the
+       3rd edge after release, ``tready`` high from then on while every ingress aligns,
+       and ``tlast`` and the error flag low while ``tvalid`` is low.
+     - passed
+   * - ``test_gates_lockstep_three_equal``
+     - The stimulus and checks of ``test_ls_vote_three_equal``. Three equal replicas run
+       8 epochs, and each of the 213 egress beats is compared with the reference model.
+       No request may rise, and the registers are read back against the model.
+     - passed
+
+The egress ``tdata``, ``tdest`` and ``tuser[5:0]`` are still X after reset, which the
+interface note allows while ``tvalid`` is low. The request's command, epoch and source
+and ``apb_prdata_o`` are known. On copies of the netlist, we checked by hand that each
+test can fail. With ``ls_sink_tlast_o`` no longer gated by ``tvalid``, the first test
+found ``tlast`` at X in every cycle, and with two egress data bits swapped the second
+test failed at the first egress beat.
+
 Not done
 --------
 
 * The block is not laid out. The configuration has no floorplan or power grid settings,
   and the 1.83 ns of setup slack are before wires and buffering.
-* Recovery and removal are not checked, and no gate-level simulation of this netlist was
-  run.
+* Recovery and removal are not checked.
+* The gate-level simulation has no timing, and its functional test covers agreement only.
+  Rollback, resync and memory errors are not simulated on the netlist.
