@@ -5,8 +5,8 @@ Synthesis
 We synthesize, lay out and time the block with the OpenROAD flow on IHP SG13G2 at 80
 MHz (12.5 ns), from one flow configuration (``syn/config.mk``) and one constraint file
 (``syn/uk_min.sdc``). ``syn/synth.sh`` runs one unit, ``make synth`` runs every distinct
-unit at 64 ports and then times the block stitched from their netlists, and ``make pnr``
-lays the units out. ``syn/summary.sh`` prints the synthesis table from ``build/syn`` and,
+unit at 64 ports, times the block stitched from their netlists and synthesizes the
+lockstep block, and ``make pnr`` lays the units and the lockstep block out. ``syn/summary.sh`` prints the synthesis table from ``build/syn`` and,
 with the argument ``layout``, the layout table from ``build/pnr``. The cell and macro
 views are read from the PDK where they lie.
 
@@ -65,28 +65,32 @@ pins only. The layout runs check recovery and removal on the buffered reset tree
 Results by unit
 ===============
 
-``make synth`` ran on the RTL of revision ``85b46af`` with three threads per run on a
-shared machine (the unit runs and the stitched step took 2 h 17 min in all). Slacks are
-in ns and are the worst over all data paths of the unit, with ideal clocks and no wire
-load. Cell counts include the macros, and area is the sum of cell and macro areas.
+``make synth`` ran on revision ``4773a11`` with two threads per run
+(``SYNTH_THREADS=2``) on a machine shared with four layout runs. The unit runs, the
+lockstep block and the stitched step took 68 minutes of wall time in all. Slacks are in
+ns and are the worst over all data paths of the unit, with ideal clocks and no wire load.
+Cell counts include the macros, and area is the sum of cell and macro areas. The
+lockstep block is synthesized from its own configuration (``syn/lockstep/config.mk``)
+and is not part of the stitched block.
 
 =========================== ========= ========= ========== ====== ====== ====== ====== ====== ===== =====
 unit                        instances cells     area (um2) macros setup  hold   setup  hold   run   peak
                                                                   slow   slow   fast   fast   (min) (GB)
 =========================== ========= ========= ========== ====== ====== ====== ====== ====== ===== =====
-``uk_box``, stage 0         32        4,227     76,785     0      6.11   0.07   7.14   -0.09  0.7   0.17
-``uk_box``, stage 1         32        4,154     76,827     0      6.36   0.07   7.15   -0.09  0.8   0.17
-``uk_box``, stage 2         32        4,361     77,997     0      6.23   0.07   7.11   -0.09  0.9   0.17
-``uk_box``, stage 3         32        4,360     78,743     0      6.24   0.07   7.15   -0.09  0.9   0.17
-``uk_box``, stage 4         32        4,374     78,264     0      5.82   0.07   7.15   -0.09  0.8   0.17
-``uk_box``, stage 5         32        4,286     78,261     0      6.35   0.07   7.20   -0.09  0.7   0.17
-``uk_box``, stage 6 (m)     32        4,290     78,444     0      6.29   0.07   7.18   -0.09  0.9   0.17
-``uk_fabric``, boxes filled 1         1,026,855 18,325,406 0      5.61   0.07   6.94   -0.09  35.4  5.45
-``uk_ni_tx``                64        23,638    463,383    2      2.57   -0.66  6.89   -0.24  3.9   0.22
-``uk_ni_rx``                64        4,599     112,418    0      6.17   0.07   7.17   -0.09  1.1   0.17
-``uk_fault_mgr``            1         174,675   2,313,964  0      2.20   0.07   6.72   -0.09  30.8  1.13
-``uk_part_ctl``             1         12,940    182,443    0      7.19   0.07   8.83   -0.09  2.8   0.17
-``uk_csr``                  1         34,197    477,566    0      5.23   0.07   8.01   -0.09  6.0   0.27
+``uk_box``, stage 0         32        4,227     76,785     0      6.11   0.07   7.14   -0.09  0.4   0.17
+``uk_box``, stage 1         32        4,154     76,827     0      6.36   0.07   7.15   -0.09  0.4   0.17
+``uk_box``, stage 2         32        4,361     77,997     0      6.23   0.07   7.11   -0.09  0.4   0.17
+``uk_box``, stage 3         32        4,360     78,743     0      6.24   0.07   7.15   -0.09  0.4   0.17
+``uk_box``, stage 4         32        4,374     78,264     0      5.82   0.07   7.14   -0.09  0.5   0.17
+``uk_box``, stage 5         32        4,286     78,261     0      6.35   0.07   7.20   -0.09  0.4   0.17
+``uk_box``, stage 6 (m)     32        4,290     78,444     0      6.29   0.07   7.18   -0.09  0.4   0.17
+``uk_fabric``, boxes filled 1         1,072,158 18,755,788 0      5.39   0.07   6.80   -0.09  23.2  5.57
+``uk_ni_tx``                64        23,493    464,434    2      2.71   -0.66  6.96   -0.24  1.9   0.22
+``uk_ni_rx``                64        4,599     112,418    0      6.17   0.07   7.17   -0.09  0.5   0.17
+``uk_fault_mgr``            1         173,934   2,234,508  0      1.96   0.07   6.60   -0.09  14.4  1.13
+``uk_part_ctl``             1         12,940    182,443    0      7.19   0.07   8.83   -0.09  1.3   0.17
+``uk_csr``                  1         34,197    477,566    0      5.23   0.07   8.01   -0.09  3.4   0.27
+``uk_lockstep``             1         28,565    1,157,997  3      1.83   -0.57  8.25   -0.20  3.2   0.25
 =========================== ========= ========= ========== ====== ====== ====== ====== ====== ===== =====
 
 Two runs stop at the Yosys netlist, because OpenROAD cannot load a black box: the fabric
@@ -104,7 +108,8 @@ copies.
   inserts after clock tree synthesis (``HOLD_SLACK_MARGIN`` is 0.2 ns). Outputs driven
   straight from a flip-flop miss the 0.2 ns hold time at the receiver by 0.09 ns at the
   fast corner. The data and address pins of the SRAM macros miss their hold time by
-  0.24 ns (fast) and 0.66 ns (slow), behind flip-flops with no logic in between.
+  0.24 ns (fast) and 0.66 ns (slow) in ``uk_ni_tx`` and by 0.20 ns and 0.57 ns in
+  ``uk_lockstep``, behind flip-flops with no logic in between.
 * Nets that fan out to hundreds of pins (reset, configuration) break the slew,
   capacitance and fanout limits before buffering. Placement buffers them.
 
@@ -119,13 +124,13 @@ constraint file applies, with ``rst_ni`` as a false path because the design is
 must have a Liberty cell, and no module name may repeat across the netlists, or the step
 fails.
 
-The stitched netlist of this run has 3,072,861 cells, 128 macros and 58.95 mm2 before
-placement. It was timed in 36 minutes at 12.2 GB peak on three threads.
+The stitched netlist of this run has 3,108,143 cells, 128 macros and 59.37 mm2 before
+placement. It was timed in 13 minutes at 12.3 GB peak.
 
 ============ ======== ========
 check        slow     fast
 ============ ======== ========
-setup (ns)   3.01     8.32
+setup (ns)   2.95     8.32
 hold (ns)    -0.66    -0.24
 ============ ======== ========
 
@@ -138,12 +143,12 @@ one.
 ============================ ========== =========== ========= =============================================
 into                         entry pins setup, slow hold      worst setup path starts at
 ============================ ========== =========== ========= =============================================
-``uk_fault_mgr``             14,512     4.29        0.19      the configuration register in ``uk_csr``
-``uk_ni_tx`` (64)            361,856    4.61        0.14      a group copy of the published fault state
+``uk_fault_mgr``             14,576     4.05        0.19      the configuration register in ``uk_csr``
+``uk_ni_tx`` (64)            353,152    4.55        0.14      a read pointer of an acknowledge FIFO in ``uk_ni_rx``
 ``uk_csr``                   7,664      6.50        0.18      the port-opening register of ``uk_min``
-``uk_fabric``                82,211     7.33        0.13      a half-stage copy of the watchdog limit
-``uk_part_ctl``              2,269      7.84        0.14      a multicast register in ``uk_ni_tx``
-``uk_ni_rx`` (64)            78,400     8.06        0.32      a stage-0 switch register in the fabric
+``uk_fabric``                82,467     7.33        0.13      a half-stage copy of the watchdog limit
+``uk_ni_rx`` (64)            78,400     7.62        0.36      a stage-0 switch register in the fabric
+``uk_part_ctl``              2,269      7.83        0.13      a multicast register in ``uk_ni_tx``
 glue cells of ``uk_min``     1,025      10.26       0.24      a watchdog event in ``uk_ni_tx``
 ``uk_fault_pipe`` copies     32,640     11.12       0.13      the configuration register in ``uk_csr``
 ============================ ========== =========== ========= =============================================

@@ -86,9 +86,9 @@ beside `make test`, then runs `make coverage` on the test run's data, and closes
 | `make formal-deep` | the deeper bounded fabric tasks and the fabric proofs of the watched heads (outside CI, hours) |
 | `make mutants` | applies every mutant of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make model` | the Murphi protocol models (outside CI) |
-| `make synth` | OpenROAD flow on IHP SG13G2 to timing after synthesis, unit by unit (outside CI, about 50 minutes) |
+| `make synth` | OpenROAD flow on IHP SG13G2 to timing after synthesis, unit by unit, and of `uk_lockstep` (outside CI, about an hour) |
 | `make synth-lockstep` | OpenROAD flow on IHP SG13G2 to timing after synthesis of `uk_lockstep` (outside CI, about 2 minutes) |
-| `make pnr` | OpenROAD flow on IHP SG13G2 through routing, unit by unit, and the gate-level checks (outside CI, several hours) |
+| `make pnr` | OpenROAD flow on IHP SG13G2 through routing, unit by unit and `uk_lockstep`, three runs at a time, and the gate-level checks of both blocks (outside CI, several hours) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices
 and abc, rumur for `make model`, Icarus Verilog for the gate-level checks, and Python
@@ -137,18 +137,21 @@ Coverage and proofs (`doc/verification.rst`):
 | a two-flit worm through all four stages of the fabric at 8 ports, stage m and stage 0 in the path (`make formal`) | crosses with its credits returned | one source, fixed enables, no fault: credits, delivery and order checked for 13 cycles, the tail's crossing with every credit home covered at cycle 14. Outside CI (`make formal-deep`), 16 cycles found a counterexample at cycle 14 to the harness's order check across two stage-m paths, and the same-path task had no counterexample to cycle 12 when it was stopped |
 | mutants (`make mutants`, deliberate test bugs) | every one killed, at most two waived with a reason | 35 of 37 killed, M14 and M31 waived as equivalent (`doc/verification.rst`) |
 
-Synthesis figures are in `doc/synthesis.rst` (`make synth` on the RTL of 85b46af, unit
-by unit before placement, then the unit netlists stitched into one netlist of the block at
-64 ports and timed in OpenSTA):
+Synthesis figures are in `doc/synthesis.rst` (`make synth` on revision 4773a11, unit by
+unit before placement, then the unit netlists stitched into one netlist of the block at
+64 ports and timed in OpenSTA; the lockstep block's run is in its own table below):
 
 | figure | target | measured |
 |---|---|---|
-| worst setup slack of a unit run, slow corner (1.08 V, 125 C) (`make synth`) | at least 0 at 12.5 ns | 2.20 ns (`uk_fault_mgr`) |
-| worst setup slack of a unit run, fast corner (`make synth`) | at least 0 at 12.5 ns | 6.72 ns (`uk_fault_mgr`) |
+| worst setup slack of a unit run, slow corner (1.08 V, 125 C) (`make synth`) | at least 0 at 12.5 ns | 1.96 ns (`uk_fault_mgr`) |
+| worst setup slack of a unit run, fast corner (`make synth`) | at least 0 at 12.5 ns | 6.60 ns (`uk_fault_mgr`) |
 | worst hold slack of a unit run, slow / fast (`make synth`) | at least 0 | -0.66 / -0.24 ns at the transmitters' SRAM pins, -0.09 ns at outputs, left to hold buffering after clock-tree synthesis |
-| whole block stitched from the unit netlists at 64 ports, setup slow / fast (`make synth`, OpenSTA) | at least 0 at 12.5 ns | 3.01 / 8.32 ns before placement; the worst path between units has 4.29 ns (into `uk_fault_mgr`) |
+| whole block stitched from the unit netlists at 64 ports, setup slow / fast (`make synth`, OpenSTA) | at least 0 at 12.5 ns | 2.95 / 8.32 ns before placement; the worst path between units has 4.05 ns (into `uk_fault_mgr`) |
 | whole block, hold slow / fast (`make synth`) | at least 0 | -0.66 / -0.24 ns, at the SRAM pins only |
-| cells, area, macros of the stitched block (`make synth`) | | 3,072,861 cells, 58.95 mm², 128 SRAM macros (timed in 36 min at 12.2 GB on a loaded machine) |
+| cells, area, macros of the stitched block (`make synth`) | | 3,108,143 cells, 59.37 mm², 128 SRAM macros (timed in 13 min at 12.3 GB) |
+
+`make synth` passed in 68 minutes with two threads per run on an 8-core machine that also
+ran four layouts.
 
 Layout (`make pnr`, `doc/synthesis.rst`, Layout). A met row has every net routed with no
 router DRC violation, and setup, hold, recovery and removal met at both corners with the
