@@ -28,11 +28,8 @@ export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # CORNERS
-# Hold is repaired with a 0.4 ns margin. The hold time of the buffer macros' address
-# pins grows with the slew there, and with a 0.2 ns margin the routed wires left two
-# address pins 0.07 ns short of the hold time that was met after global routing.
 export CORNERS           = slow fast
-export HOLD_SLACK_MARGIN = 0.4
+export HOLD_SLACK_MARGIN = 0.2
 
 # FLOORPLAN AND PLACEMENT
 # The block takes the interconnect's layout settings (syn/config.mk).
@@ -50,3 +47,5 @@ LAYOUT ?=
 export LAYOUT
 export OPENROAD_HIERARCHICAL = $(if $(LAYOUT),0,1)
 export PDN_TCL = $(REPO_DIR)/syn/pdn.tcl
+# The macros' inputs get a larger hold margin of their own (syn/lockstep/macro_hold.tcl).
+export PRE_GLOBAL_ROUTE_TCL = $(LOCKSTEP_DIR)/macro_hold.tcl
