@@ -36,6 +36,11 @@ layout uk_ni_rx_n64 UNIT=uk_ni_rx"
 run() {
   local kind=$1 name=$2
   shift 2
+  # The final report of the fabric analyses the supply grid of its large die, which
+  # needs more than the 10 GB that a run gets by default.
+  if [[ $name == uk_fabric_* ]]; then
+    export SYNTH_MEMORY_GB=16
+  fi
   if [[ $kind == layout ]]; then
     bash syn/synth.sh LAYOUT=1 "$@"
   else
