@@ -208,8 +208,8 @@ settings of the box block and its abstract:
 * The box block routes its signals on Metal2 and Metal3 only (``MAX_ROUTING_LAYER``), and
   its pins lie on those layers at its edges.
 * With half the signal layers of a unit run, the box block is placed at a density of
-  0.35 on a fixed die of 620 um on a side with a 25 um margin, which puts the cells at
-  about 28% of the core. A fixed size lets the fabric's floorplan place the boxes on a
+  0.35 on a fixed die of 540 um on a side with a 25 um margin, which puts the cells at
+  about 38% of the core. A fixed size lets the fabric's floorplan place the boxes on a
   known grid.
 * The link inputs of the box block (``in_flit_i``, ``in_rsp_o``) lie on its left edge and
   its link outputs (``out_flit_o``, ``out_rsp_i``) on its right edge
@@ -228,13 +228,15 @@ runs from one column to the next. Box b of a stage i below m sits in row b, beca
 two output links reach the boxes of stage i - 1 in row b and in the row that differs
 from b in bit i - 1. A stage-m box feeds the two boxes of stage m - 1 that hold its
 labels, so box b of stage m sits in row 2b, or in row 2b - 7 for the upper half of the
-eight rows at 16 ports, beside them. The columns are 280 um
-apart and the rows 120 um, and a margin of 300 um on the left and right and 240 um at
-the top and bottom holds the port buffers and the fabric's own logic. At 16 ports the
-die is 4,820 by 6,280 um for five columns of eight boxes. The injection ports lie on the
-left edge and the ejection ports on the right. ``clk_i`` enters at the middle of the left
+eight rows at 16 ports, beside them. The columns are 160 um
+apart and the rows 60 um, and a margin of 200 um on the left and right and 120 um at the
+top and bottom holds the port buffers and the fabric's own logic. At 16 ports the die is
+3,740 by 4,980 um for five columns of eight boxes. The injection ports lie on the left
+edge and the ejection ports on the right. ``clk_i`` enters at the middle of the left
 edge, because the clock tree's latency to the far corners of a die of this size is what
-the port delays must absorb.
+the port delays must absorb. The control inputs from the fault manager, the partition
+controller and the registers enter on the left edge too, so that their wires and the
+clock tree start from the same side.
 
 Routing
 -------
@@ -319,19 +321,20 @@ counts as failed, and ``make pnr`` fails with it.
 Results by unit
 ---------------
 
-The rows come from ``syn/synth.sh LAYOUT=1``, read from each run's
-``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. Each run was made on the
-revision that its row names, and the unit's RTL and the flow settings are unchanged
-since. Up to three runs went side by side, with three to five threads each, on a
-machine shared with other builds. Slacks are in ns. Cells exclude filler and decap cells,
-and utilization is the cell and macro area over the core area. Run time is the sum of
-the flow's steps.
+The rows come from ``make pnr`` on revision ``a5260ee``, read from each run's
+``layout_summary.txt`` as ``syn/summary.sh layout`` reads it. The RTL of every unit and
+the flow settings of these runs are this revision's. The fabric's rows are of its
+second attempt, with this revision's fabric settings (Fabric at 16 ports), and the
+lockstep block's row is in its own note. Three runs
+went side by side with three threads each, on an 8-core machine that also ran ``make
+synth``, a second fabric run and a lockstep run. Slacks are in ns. Cells exclude filler
+and decap cells, and utilization is the cell and macro area over the core area. Run time
+is the sum of the flow's steps. The box block's run time is part of the fabric's.
 
 .. list-table:: Results of ``make pnr`` by unit
    :header-rows: 1
 
    * - unit
-     - revision
      - ports
      - cells
      - area (um2)
@@ -345,7 +348,6 @@ the flow's steps.
      - run (min)
      - result
    * - ``uk_part_ctl``
-     - ``18dca37``
      - 64
      - 15,059
      - 206,789
@@ -356,10 +358,9 @@ the flow's steps.
      - 8.51 / 0.43
      - 223 / 8
      - 0
-     - 22
+     - 33
      - met
    * - ``uk_box``, ``stage_i`` live
-     - ``18dca37``
      - 64
      - 5,278
      - 90,201
@@ -370,10 +371,9 @@ the flow's steps.
      - 8.77 / 0.50
      - 48 / 8
      - 0
-     - 8
+     - 14
      - met
    * - ``uk_ni_rx``
-     - ``18dca37``
      - 64
      - 5,331
      - 121,436
@@ -384,10 +384,9 @@ the flow's steps.
      - 8.61 / 0.48
      - 155 / 8
      - 0
-     - 8
+     - 14
      - met
    * - ``uk_fault_mgr``
-     - ``ee75bd4``
      - 16
      - 29,361
      - 392,551
@@ -398,10 +397,9 @@ the flow's steps.
      - 8.58 / 0.45
      - 423 / 8
      - 0
-     - 47
+     - 97
      - met
    * - ``uk_ni_tx`` with two SRAM macros
-     - ``f43fd05``
      - 64
      - 25,219
      - 481,232
@@ -412,111 +410,158 @@ the flow's steps.
      - 8.83 / 0.36
      - 345 / 8
      - 0
-     - 41
+     - 69
      - met
    * - ``uk_csr``
-     - ``154a9f9``
      - 64
      - 38,752
      - 545,997
      - 45.9%
      - 1.20 / 6.53
      - 0.47 / 0.19
-     - not kept
-     - not kept
-     - not kept
+     - 6.08 / 1.18
+     - 8.51 / 0.50
+     - 580 / 10
      - 0
-     - 139
+     - 118
      - met
+   * - ``uk_fabric``, box block
+     - 16
+     - 5,255
+     - 90,236
+     - 37.8%
+     - 2.03 / 6.70
+     - 0.48 / 0.19
+     - 6.71 / 0.99
+     - 8.73 / 0.49
+     - 47 / 8
+     - 0
+     - 
+     - met
+   * - ``uk_fabric`` above its 40 box blocks
+     - 16
+     - 27,707
+     - 12,017,828
+     - 66.1%
+     - -1.00 / 3.40
+     - 0.33 / 0.14
+     - 2.61 / 2.35
+     - 7.14 / 0.92
+     - 251 / 21
+     - 0
+     - 162
+     - missed
 
-* Detailed routing of ``uk_box`` went 1,286, 284, 194, 0 over four iterations, of
-  ``uk_ni_rx`` 1,344, 178, 130, 4, 0 over five, of ``uk_fault_mgr`` 9,122, 3,370,
-  3,166, 84, 4, 4, 0 over seven, and of ``uk_ni_tx`` 8,431, 2,514, 2,385, 62, 0 over
-  five. Antenna repair then added diodes, and routing again went 25, 7, 1, 0 in
-  ``uk_fault_mgr`` and 35, 0 in ``uk_ni_tx``. On revision ``14b369e``, with the
-  platform's settings, ``uk_box`` and ``uk_ni_rx`` took 66 and 58 minutes, and
-  ``uk_fault_mgr`` still had 25,160 violations in its second iteration after 2 h 22 min.
-* Every reset tree is buffered to a fanout of 8, and recovery keeps at least 6.1 ns at
-  the slow corner with the 2.5 ns input budget on ``rst_ni``.
+* The units other than the fabric gave the same figures as on their earlier revisions,
+  because their RTL and settings did not change.
+* Every reset tree is buffered, to a fanout of at most 10 in the units and 21 in the
+  fabric, and recovery keeps at least 2.6 ns at the slow corner with the 2.5 ns input
+  budget on ``rst_ni``.
 * The fast-corner hold slack of ``uk_ni_tx`` (0.12 ns) and ``uk_fault_mgr`` (0.18 ns)
   is met but under the 0.2 ns margin that hold repair aims at.
-* The recovery, removal and reset-tree figures of the ``uk_csr`` run are not recorded
-  here.
+* The final report (``6_report``) of the fabric's first attempt ran out of its 10 GB
+  address space in the static IR drop analysis of the die's supply grid, after it had
+  written the routed design and its parasitics, so ``syn/pnr.sh`` now gives the fabric
+  run 16 GB. The first attempt's timing was taken with ``syn/timing.tcl`` by hand on the
+  routed design and its parasitics, with the constraints of the step before
+  (``6_1_fill.sdc``, the same file).
 
 Fabric at 16 ports
 ------------------
 
-On ``18dca37`` the fabric stopped in global routing. Its box blocks took every signal
-layer from Metal2 to Metal5, and in the tenth report of the router's extra iterations
-88% of about 20,000 overflowing routing cells lay over them, where the capacity was 0.
+Two earlier attempts placed the box blocks with the flow's macro placer. On ``18dca37``
+global routing stopped with about 20,000 overflowing routing cells, 88% of them over box
+blocks that took every signal layer. On ``bd02e24`` the box block routed on Metal2 and
+Metal3 only, but global routing still had 1,995 overflowing routing cells over the boxes
+after 29 extra iterations and was stopped after 2 h 29 min. The clock then reached the
+boxes 5.5 to 5.8 ns after ``clk_i`` in the report after clock tree synthesis.
 
-We ran it again with the box block settings of the Layout section on ``bd02e24``, whose
-RTL is that of ``f43fd05``, with ``syn/synth.sh LAYOUT=1 UNIT=uk_fabric NUM_PORTS=16``
-(the fabric step of ``make pnr``) and three threads beside other runs.
+The floorplan by stage of the Layout section routes the links between the columns, and
+global routing had no overflow in either run below. Both runs used this revision's
+fabric RTL, ``syn/synth.sh LAYOUT=1 UNIT=uk_fabric NUM_PORTS=16`` (the fabric step of
+``make pnr``) and three threads beside other runs.
 
-* The box block met on its own, with 5,266 cells and 90,286 um2 in a block of 619 um on
-  a side (28.0%), setup 1.12 / 6.52 ns, hold 0.47 / 0.19 ns, recovery 6.51 / 8.66 ns and
-  removal 1.03 / 0.50 ns, every net routed and 0 violations. Global routing filled 35%
-  of Metal2 and 27% of Metal3 of the half left to it, and detailed routing went 216,
-  159, 3, 0. The box and its abstract took 9 minutes.
-* The fabric placed its 40 boxes (15.3 mm2) on a die of 6.28 mm on a side, against
-  10.0 mm2 on 5.09 mm before.
-* Global routing now has Metal4 and Metal5 over the boxes. The table below gives the
-  router's congestion reports. The overflow left is horizontal and lies over the boxes,
-  where Metal5 is the only horizontal layer and offers 6 tracks in a routing cell of
-  7.2 um, against 16 beside them.
-
-.. list-table:: Global routing of the fabric, congestion reports of the extra iterations
+.. list-table:: The fabric's floorplan by stage, two attempts
    :header-rows: 1
 
-   * - report
-     - overflowing routing cells
-     - over the boxes
-     - total overflow
-   * - 5th
-     - 6,180
-     - 87%
-     - 8,237
-   * - 10th
-     - 4,613
-     - 89%
-     - 6,106
-   * - 15th
-     - 2,456
-     - 92%
-     - 2,897
-   * - 20th
-     - 3,311
-     - 92%
-     - 3,927
-   * - 25th
-     - 1,995
-     - 89%
-     - 2,095
+   * - item
+     - first, ``a5260ee``
+     - second, this revision's settings
+   * - box block side, column and row gaps, side and end margins (um)
+     - 620, 280, 120, 300, 240
+     - 540, 160, 60, 200, 120
+   * - die (mm)
+     - 4.82 by 6.28
+     - 3.74 by 4.98
+   * - control inputs (``fault_fabric_*``, ``part_fabric_*``, ``csr_fabric_*``)
+     - placed freely
+     - on the left edge, beside ``clk_i``
+   * - global routing, Metal2 / Metal3 / Metal4 / Metal5 of the capacity left
+     - 17.6% / 15.0% / 8.8% / 5.8%, no overflow
+     - 24.6% / 19.8% / 13.8% / 10.6%, no overflow
+   * - hold after repair at clock tree synthesis, slow corner, placement estimate
+     - -1.87 ns, 3,536 endpoints before repair
+     - -0.62 ns
+   * - detailed routing, violations
+     - 14,144 in the first iteration, 0 after antenna repair
+     - 14,474 in the first iteration, 0 after antenna repair
+   * - setup slow / fast after routing
+     - -1.17 / 2.91 ns (TNS -40.5 ns)
+     - -1.00 / 3.40 ns (TNS -22.5 ns)
+   * - hold slow / fast after routing
+     - 0.37 / 0.16 ns
+     - 0.33 / 0.14 ns
+   * - recovery / removal, slow
+     - 2.44 / 2.50 ns
+     - 2.61 / 2.35 ns
+   * - box block, setup / hold slow
+     - 1.12 / 0.48 ns, 28.0% of its core
+     - 2.03 / 0.48 ns, 37.8% of its core
+   * - result
+     - missed
+     - missed
 
-Global routing had not converged when the run was stopped, in its 29th extra iteration
-of 30, after 2 h 29 min, with 1,995 overflowing routing cells in its 25th report.
-Floorplan, placement and clock tree synthesis before it took 34 minutes, and the fabric
-had 43,524 instances (5,629 of them hold buffers) and 42% of its core in use after clock
-tree synthesis. There is no detailed routing, no DRC count and no timing after routing.
-Opening Metal4 and Metal5 over the boxes brought the tenth report down from about 20,000
-overflowing routing cells to 4,613, but with this placement of the boxes the horizontal
-capacity over them did not carry the links within 29 iterations. This was the second attempt at the fabric's layout, and it missed. The run used
-the fabric RTL of ``f43fd05``. The current ``uk_fabric`` adds the purge for a port behind
-a bypassed stage-m box (five flip-flops per port, outside the boxes) and has not been
-through the flow.
+In the first attempt every failing path starts at an input port. The worst runs from
+``fault_fabric_dead_i`` into ``out_dead_i`` of a box, whose setup time in the block's
+timing model is 8.41 ns at the slow corner, because the box's purge logic follows that
+pin. Hold repair after clock tree synthesis put five delay cells (3.0 ns) on that path,
+because the placement estimate had the clock at the box 3.5 ns after ``clk_i``. After
+routing, with the extracted parasitics, the clock arrives 1.77 ns after ``clk_i``, the
+hold slack of the path is large and its setup misses by 1.17 ns. The other failing paths
+are of the same kind, into the ``in_dead_i`` and ``out_dead_i`` pins of the boxes and into
+fabric flip-flops behind ``tx_fabric_flit_i`` and ``rx_fabric_rsp_i``.
 
-The timing of the fabric was not measured after routing. The flow's report after clock
-tree synthesis, with placement parasitics, had a worst setup slack of -19.93 ns and a
-worst hold slack of -2.90 ns at the slow corner. Two causes can be read from its paths:
+The same input paths also feed outputs without a register on the way. A dead mark
+clears ``credit``, ``empty`` and ``blocked`` of the box input it marks in the same cycle
+(``uk_box_in``), and in a bypassed stage-m box the response of a stage m-1 box reaches
+``fabric_tx_rsp_o``. With 2.5 ns of input and 2.5 ns of output delay these paths have
+little slack, so the delay that hold at the box pins asks for cannot be added before the
+branch to the output.
 
-* The clock reaches the boxes and flip-flops 5.5 to 5.8 ns after ``clk_i`` on this die,
-  while the port delays are given against the ideal clock, so paths from input ports
-  fail hold and paths to output ports fail setup.
-* The worst setup path runs from a stage-m switch register into ``in_dead_i`` of a box,
-  through the box to its ``in_rsp_o``, and on to ``fabric_tx_rsp_o`` over a net that
-  the resizer left without a buffer, with 12.1 ns of wire delay and a 24 ns slew at the
-  port in that estimate.
+The second attempt shrank the box block to 540 um on a side, narrowed the gaps between
+the boxes and moved the control inputs beside ``clk_i``, so that the clock tree and the
+dead marks start from the same side of a smaller die. Hold before repair fell from -1.87
+to -0.62 ns in the estimate after clock tree synthesis, fewer delay cells went onto the
+input paths, and the worst setup slack after routing improved from -1.17 to -1.00 ns
+(TNS from -40.5 to -22.5 ns). The failing paths are the same, with the clock at the
+worst box 1.61 ns after ``clk_i`` and 7.98 ns of setup time at its ``in_dead_i``. Every
+net is routed with no violation and hold, recovery and removal are met. This was the
+second attempt with this floorplan, and the fourth at the fabric's layout, and it
+missed. Its settings are this revision's, and the table of results by unit gives its
+row as the fabric's figure.
+
+Not tried yet:
+
+* a register on the dead marks at the box inputs, ahead of the purge logic, which moves
+  the cycle in which a label takes effect and must be checked against the fault
+  protocol and the box proofs,
+* hold repair with the parasitics of the routed clock tree, which this flow does not
+  offer after detailed routing,
+* shorter paths from ``in_dead_i`` and ``out_dead_i`` to the box's flip-flops.
+
+The second run finished within its 10 GB limit, with a peak of 6.2 GB, in 162 minutes,
+and its own timing step (``syn/timing.tcl``) gave the figures above. The first run's
+figures were taken with ``syn/timing.tcl`` by hand (Results by unit).
 
 Gate-level checks
 =================
@@ -533,7 +578,8 @@ the same kind of check, a reset from X and one top-level test, in the same ``mak
 
 On revision ``32c07f2`` the netlist has 207,769 cells and 4.32 mm2. Synthesis took 11
 minutes at 1.0 GB beside two layout runs, and the simulation under 2 minutes. The
-figures in the table are of that run.
+figures in the table are of that run. ``make pnr`` on ``a5260ee``, whose interconnect RTL
+is the same, gave the same netlist size and ``2 passed, 0 failed``.
 
 .. list-table::
    :header-rows: 1
@@ -561,10 +607,10 @@ checked in this run.
 Not done
 ========
 
-* The block is not laid out. The stitched timing is before placement with no wire load
-  (whole block, above). Whether the paths between units close once buffered and routed
-  across the die is not measured.
-* The fabric at 16 ports has no routed layout (Fabric at 16 ports). The links between
-  boxes are timed only by ``make synth``.
-* Recovery and removal are checked only in the layout runs that finished, and are not
-  recorded for ``uk_csr``.
+* The block is not laid out as a whole. The stitched timing is before placement with no
+  wire load (whole block, above). Whether the paths between units close once buffered
+  and routed across the die is not measured, and the glue of ``uk_min`` has no layout
+  run of its own.
+* The fabric at 16 ports is routed but misses setup at the slow corner by 1.00 ns
+  (Fabric at 16 ports), so ``make pnr`` fails. The fabric at 8 ports was not run.
+* The box block's timing model has no coupling from the fabric's wires over it.

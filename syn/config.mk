@@ -82,11 +82,11 @@ export TNS_END_PERCENT  = 100
 # The vertical channels between the columns carry the links between stages, and the
 # horizontal channels and edges hold the fabric's own logic and its port buffers. The
 # die follows from the box side, the channels and the number of stages and rows.
-FABRIC_BOX_SIDE   := 620
-export FABRIC_CHANNEL_X := 280
-export FABRIC_CHANNEL_Y := 120
-export FABRIC_EDGE_X    := 300
-export FABRIC_EDGE_Y    := 240
+FABRIC_BOX_SIDE   := 540
+export FABRIC_CHANNEL_X := 160
+export FABRIC_CHANNEL_Y := 60
+export FABRIC_EDGE_X    := 200
+export FABRIC_EDGE_Y    := 120
 export FABRIC_STAGE_M   := $(shell echo 'l($(NUM_PORTS))/l(2) + 0.5' | bc -l | cut -d. -f1)
 FABRIC_ROWS   := $(shell echo '$(NUM_PORTS) / 2' | bc)
 FABRIC_WIDTH  := $(shell echo '2 * $(FABRIC_EDGE_X) + ($(FABRIC_STAGE_M) + 1) * $(FABRIC_BOX_SIDE) + $(FABRIC_STAGE_M) * $(FABRIC_CHANNEL_X)' | bc)

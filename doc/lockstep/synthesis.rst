@@ -6,8 +6,10 @@ We synthesize and time ``uk_lockstep`` with the OpenROAD flow on IHP SG13G2 at 8
 (12.5 ns), as one run from its own flow configuration (``syn/lockstep/config.mk``) and
 constraint file (``syn/lockstep/uk_lockstep.sdc``). ``make synth-lockstep`` calls
 ``syn/synth.sh UNIT=uk_lockstep``, which picks that configuration and works in
-``build/syn/uk_lockstep``, and then prints the row with ``syn/summary.sh``. The cell and
-macro views are read from the PDK where they lie.
+``build/syn/uk_lockstep``, and then prints the row with ``syn/summary.sh``. ``make synth``
+runs the same step after the interconnect's units, and ``make pnr`` lays the block out
+and simulates its netlist. The cell and macro views are read from the PDK where they
+lie.
 
 Synthesis
 =========
@@ -110,6 +112,50 @@ last replayed beat, and a compare one cycle later would miss both. The latency f
 last replica's beat to egress valid stays at 5 cycles (the target is at most 8), with
 one beat per cycle.
 
+Layout
+------
+
+``make pnr`` runs ``syn/synth.sh LAYOUT=1 UNIT=uk_lockstep`` in ``build/pnr/uk_lockstep``.
+The configuration takes the interconnect's layout settings (core utilization 40%,
+placement density 0.60, 25 um core margin, the routing tracks of
+``syn/make_tracks.tcl``, half of every layer's tracks kept for the detailed router, the
+macro power grid of ``syn/pdn.tcl`` and a 0.2 ns hold repair margin), and the run is
+signed off by ``syn/timing.tcl`` and ``syn/summary.sh layout`` as the units are.
+
+The first run, on ``a5260ee``, met setup at both corners but missed hold by 0.074 ns at
+the slow corner and 0.014 ns at the fast corner, on the address pins of the macros. Hold
+repair after global routing had left those pins at 0.2 ns or more, and the routed wires
+raised the slew at the pins, and with it the macros' hold time, to 0.67 ns (slow).
+``syn/lockstep/macro_hold.tcl`` now repairs the macros' inputs alone to a 0.5 ns margin
+before global routing (``PRE_GLOBAL_ROUTE_TCL``), and legalizes the new buffers. It
+buffered 680 macro input pins. A 0.4 ns
+margin for every endpoint was tried first and stopped clock tree synthesis at the flow's
+buffer limit after 6,993 hold buffers.
+
+.. list-table:: ``uk_lockstep`` after routing, with the macro hold repair, on ``3a2f8be``
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, area, utilization
+     - 35,784 cells, 1,223,598 um2, 42.4% of the core
+   * - setup slow / fast
+     - 0.71 / 6.55 ns
+   * - hold slow / fast
+     - 0.16 / 0.11 ns
+   * - recovery / removal, slow
+     - 8.36 / 0.67 ns
+   * - recovery / removal, fast
+     - 10.88 / 0.28 ns
+   * - reset tree cells / fanout
+     - 172 / 8
+   * - unrouted nets, router violations
+     - 0, 0
+   * - run time
+     - 92 minutes, beside three other layout runs
+   * - result
+     - met
+
 Gate-level checks
 -----------------
 
@@ -158,8 +204,6 @@ test failed at the first egress beat.
 Not done
 --------
 
-* The block is not laid out. The configuration has no floorplan or power grid settings,
-  and the 1.83 ns of setup slack are before wires and buffering.
-* Recovery and removal are not checked.
+* Recovery and removal are checked only after layout, not by ``make synth-lockstep``.
 * The gate-level simulation has no timing, and its functional test covers agreement only.
   Rollback, resync and memory errors are not simulated on the netlist.

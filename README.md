@@ -154,33 +154,39 @@ unit before placement, then the unit netlists stitched into one netlist of the b
 ran four layouts.
 
 Layout (`make pnr`, `doc/synthesis.rst`, Layout). A met row has every net routed with no
-router DRC violation, and setup, hold, recovery and removal met at both corners with the
-reset tree buffered. The routing tracks now lie on each layer's own pitch and global
-routing keeps half of every layer's tracks for the detailed router, which removed the
-cause of the earlier stalls (`doc/synthesis.rst`, Routing):
+router DRC violation, and setup, hold, recovery and removal met at both corners at
+12.5 ns with the reset tree buffered. `make pnr` runs three layouts at a time and fails
+unless every row is met and both gate-level checks pass. The rows below are of the
+runs made in this landing (on a5260ee, the fabric and the lockstep block with this
+landing's settings):
 
 | unit | ports | cells | area (um²) | utilization | setup slow / fast (ns) | hold slow / fast (ns) | run (min) | result |
 |---|---|---|---|---|---|---|---|---|
-| `uk_part_ctl` | 64 | 15,059 | 206,789 | 45.5% | 1.78 / 6.74 | 0.46 / 0.19 | 22 | met |
-| `uk_box`, `stage_i` live | 64 | 5,278 | 90,201 | 44.4% | 1.65 / 6.67 | 0.38 / 0.19 | 8 | met |
-| `uk_ni_rx` | 64 | 5,331 | 121,436 | 43.7% | 4.17 / 6.92 | 0.47 / 0.20 | 8 | met |
-| `uk_fault_mgr` | 16 | 29,361 | 392,551 | 43.1% | 2.11 / 5.80 | 0.46 / 0.18 | 47 | met |
-| `uk_ni_tx` with two SRAM macros | 64 | 25,219 | 481,232 | 41.6% | 0.69 / 6.37 | 0.19 / 0.12 | 41 | met |
-| `uk_fabric` above its box block | 16 | | | | | | | missed in two attempts: the box block, now routed on Metal2 and Metal3 only, met alone, but global routing of the fabric still overflowed (1,995 routing cells in its 25th extra iteration, 89% over the boxes) when it was stopped in its 29th iteration of 30 after 2 h 29 min, on the fabric RTL of f43fd05 |
-| `uk_csr` | 64 | 38,752 | 545,997 | 45.9% | 1.20 / 6.53 | 0.47 / 0.19 | 139 | met |
+| `uk_part_ctl` | 64 | 15,059 | 206,789 | 45.5% | 1.78 / 6.74 | 0.46 / 0.19 | 33 | met |
+| `uk_box`, `stage_i` live | 64 | 5,278 | 90,201 | 44.4% | 1.65 / 6.67 | 0.38 / 0.19 | 14 | met |
+| `uk_ni_rx` | 64 | 5,331 | 121,436 | 43.7% | 4.17 / 6.92 | 0.47 / 0.20 | 14 | met |
+| `uk_fault_mgr` | 16 | 29,361 | 392,551 | 43.1% | 2.11 / 5.80 | 0.46 / 0.18 | 97 | met |
+| `uk_ni_tx` with two SRAM macros | 64 | 25,219 | 481,232 | 41.6% | 0.69 / 6.37 | 0.19 / 0.12 | 69 | met |
+| `uk_csr` | 64 | 38,752 | 545,997 | 45.9% | 1.20 / 6.53 | 0.47 / 0.19 | 118 | met |
+| `uk_fabric`, its box block | 16 | 5,255 | 90,236 | 37.8% | 2.03 / 6.70 | 0.48 / 0.19 | | met |
+| `uk_fabric` above its 40 box blocks, boxes placed by stage | 16 | 27,707 | 12,017,828 | 66.1% | **-1.00** / 3.40 | 0.33 / 0.14 | 162 | missed in two attempts with this floorplan (best figure; the first had -1.17 ns), on input paths into the boxes' dead-mark pins |
+| `uk_lockstep` with three SRAM macros | | 35,784 | 1,223,598 | 42.4% | 0.71 / 6.55 | 0.16 / 0.11 | 92 | met |
 
-Each met row was run on a revision whose RTL of that unit and whose flow settings are
-this landing's: `uk_part_ctl`, `uk_box` and `uk_ni_rx` on 18dca37, `uk_csr` on 154a9f9,
-`uk_ni_tx` on f43fd05 and `uk_fault_mgr` on ee75bd4. Recovery and removal figures and the
-reset trees are in `doc/synthesis.rst`. No ECO or metal change was made, so no ECO script
-is kept.
+The fabric routes with no violation and meets hold, recovery and removal, but setup at
+the slow corner misses by 1.00 ns (TNS -22.5 ns) on paths from `fault_fabric_dead_i` into
+the boxes' `in_dead_i` and `out_dead_i`, which carry delay cells that hold repair added
+on an estimate of the clock latency that routing did not bear out (Known issues). No ECO
+or metal change was made, so no ECO script is kept.
 
-The gate-level checks passed on the block's netlist at 8 ports of revision 32c07f2, whose
-RTL is this landing's (`make pnr`, last step, 207,769 cells, `syn/gate_sim.py`): from X in
-Icarus every control output is known after reset, and a bit stuck on stage-2 link 5 under
-60% load was labelled and the 5 affected flows resumed within 238 cycles (limit 1,500),
-with every delivery checked against the reference model. The bound checkers are not in
-the netlist, so credit conservation is not checked there.
+The gate-level checks of `make pnr` passed on both netlists of the RTL of this landing
+(`syn/gate_sim.py`, `2 passed, 0 failed` each). On the block's netlist at 8 ports
+(207,769 cells), from X in Icarus every control output is known after reset, and a bit
+stuck on stage-2 link 5 under 60% load was labelled and the 5 affected flows resumed
+within 238 cycles (limit 1,500), with every delivery checked against the reference
+model. On the lockstep netlist (28,565 cells) the 12 control output bits are known in
+reset and for 64 cycles after it, and three equal replicas give the model's 213 egress
+beats. The bound checkers are not in the netlists, so their assertions are not checked
+there.
 
 Simulation speed and CI time:
 
@@ -189,10 +195,13 @@ Simulation speed and CI time:
 | `.ci/run` from a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes, cut at 120 | missed: 82 min 43 s, `646 passed, 0 failed` (the coverage-instrumented top-level build took about 39 minutes of it) |
 | `.ci/run` from a clean clone, 6 of 8 cores (`taskset -c 2-7`) | about 30 minutes on 8 cores | 28 min 0 s, `646 passed, 0 failed` (185 top-level tests, 572 in `make test` with the unit benches, the model's and the lockstep controller's tests, 35 mutants killed, coverage, lint, elab and formal) |
 
-Both runs were made with `env -u HOME bash .ci/run` from clean clones of d72b7fb, the
-RTL and tests of this landing, at once on one 8-core machine, the two-core run on cores 0
+Both runs were made with `env -u HOME bash .ci/run` from clean clones of d72b7fb, whose
+lockstep egress differs from this landing's in two output lines, at once on one 8-core machine, the two-core run on cores 0
 and 1 and the other on cores 2 to 7. For its first 28 minutes the two-core run shared
-the machine's memory and disk with the other run.
+the machine's memory and disk with the other run. This landing's
+`.ci/run` (`env -u HOME CI=true bash .ci/run` from a clean clone of 2db4feb, whose RTL, tests and
+CI scripts are this landing's) gave `646 passed, 0 failed` in 42 min 34 s on an 8-core
+machine that also ran three layouts. It was not measured on two cores.
 
 ## Known issues
 
@@ -227,23 +236,24 @@ Not built yet:
   counterexample to cycles 12 and 6, and `orderdeep` was not run. Delivery and order
   across the fabric rest on the unbounded box proofs, the box checkers on all 224 boxes
   in simulation and the tests (`doc/verification.rst`, Formal proofs).
-- `make pnr` signs off `uk_part_ctl`, `uk_box`, `uk_ni_rx`, `uk_ni_tx`, `uk_csr` at 64
-  ports and `uk_fault_mgr` at 16 on this landing's RTL of each. The fabric at 16 ports
-  missed in two attempts. The second routed the box block on Metal2 and Metal3 only, with
-  an abstract open on Metal4 and Metal5, so the fabric can cross the boxes there: the
-  overflow of global routing fell from about 20,000 to 1,995 routing cells, still 89%
-  over the boxes, where Metal5 is the only horizontal layer, and the run was stopped in
-  global routing in its 29th extra iteration of 30, after 2 h 29 min (`doc/synthesis.rst`, Fabric at 16 ports). That
-  run used the fabric RTL of f43fd05; this landing's fabric (the purge behind a bypassed
-  stage-m box) has not been through the flow. Its report after clock-tree synthesis had
-  -19.93 ns of setup and -2.90 ns of hold at the slow corner, from a clock that reaches
-  the boxes 5.5 to 5.8 ns late against port delays given to the ideal clock and an
-  unbuffered net to `fabric_tx_rsp_o`. Not tried yet: keeping less routing capacity back
-  over the boxes, which have no cell pins there, placing the boxes by stage with channels
-  between them, a denser box block (its Metal2 and Metal3 were 35% and 27% full), and
-  port delays that include the clock latency of a die of this size. The box's timing
-  model has no coupling from fabric wires over it. The fabric at 8 ports was not run, and
-  the links between boxes are timed only by `make synth`, before placement.
+- `make pnr` fails, because the fabric at 16 ports misses setup at the slow corner by
+  1.00 ns (TNS -22.5 ns), the best of two attempts with the boxes placed by stage
+  (`doc/synthesis.rst`, Fabric at 16 ports). It routes with no violation and meets
+  hold, recovery and removal. Every failing path starts at an input port, mostly
+  `fault_fabric_dead_i`, and ends at a box's `in_dead_i` or `out_dead_i`, which have
+  about 8 ns of setup time in the box's timing model because the purge logic follows
+  them. Hold repair after clock-tree synthesis put up to five delay cells on these paths
+  for a clock that the placement estimate had at the boxes 3.5 ns after `clk_i`. After
+  routing the clock arrives about 1.6 ns after `clk_i`, and setup misses. The same dead
+  marks reach `fabric_tx_rsp_o` in the same cycle through the box's response, so the
+  delay cannot go elsewhere. Not tried yet: a register on the dead marks ahead of the
+  purge logic (it moves the cycle a label takes effect), hold repair on the routed clock
+  tree, and shorter paths behind the dead-mark pins in the box. Every other unit, the
+  box block of the fabric and the lockstep block are met (Layout above).
+- The glue of `uk_min` (reset synchronizer and the copies of the fault state) has no
+  layout run of its own, and the links between units are timed only by `make synth`,
+  before placement. The fabric at 8 ports was not run. The box block's timing model has
+  no coupling from the fabric's wires over it.
 - The fast-corner hold slack after layout is 0.12 ns in `uk_ni_tx` and 0.18 ns in
   `uk_fault_mgr`: met, but under the flow's 0.2 ns repair margin.
 
@@ -429,9 +439,12 @@ Measured results of the lockstep controller, against the targets of its plan:
 | Murphi protocol models (`MODEL_ONLY=ls_ make model`, `doc/lockstep/protocol.rst`) | every check holds, each run under 5 minutes | 7 runs pass (708 to 419,604 states, at most 30 s each on 2 threads of a loaded machine), and each of the 9 variant runs that leave out one rule fails with its named error |
 | setup slack at 12.5 ns, slow / fast corner, before placement (`make synth-lockstep`) | at least 0 | 1.83 / 8.25 ns (28,578 cells, 1.16 mm², three SRAM macros) |
 | hold slack before placement, slow / fast (`make synth-lockstep`) | at least 0 | -0.57 / -0.20 ns at the macros' data and address pins, left to the layout flow's hold repair |
+| layout, setup and hold slow / fast (`make pnr`, `doc/lockstep/synthesis.rst`, Layout) | every net routed, no router violation, no negative slack at either corner | met: setup 0.71 / 6.55 ns, hold 0.16 / 0.11 ns, recovery and removal met, 35,784 cells, 1.22 mm² at 42.4% |
+| gate-level checks of the netlist in Icarus (`make pnr`, `syn/gate_sim.py uk_lockstep`) | control outputs known from reset, one top-level test passes | `2 passed, 0 failed` |
 
-The test figures are from `python dv/lockstep/run_tests.py` and the synthesis figures from
-`make synth-lockstep`, both on the current lockstep RTL. The
+The test figures are from `python dv/lockstep/run_tests.py`, the synthesis figures from
+`make synth-lockstep` and `make synth`, and the layout and gate-level figures from `make
+pnr`, all on the current lockstep RTL. The
 replay compare of `uk_ls_epoch` was restructured to meet setup (`doc/lockstep/synthesis.rst`),
 with no cycle added.
 
@@ -446,7 +459,6 @@ Known issues of the lockstep controller:
   assertions in every lockstep test, but they were only tried in bounded runs that are
   not part of the repository.
 - The block has no rows in the mutant table yet.
-- `make pnr` does not lay it out yet, and its netlist has no gate-level check.
 - `test_ls_registers.test_ls_reg_readmit_is_pending_until_commit` fails and is listed in
   `dv/lockstep/tests/known_issues.txt`: it reads `STATUS` in the cycle before the
   register note has a command reach the controller.
