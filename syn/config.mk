@@ -93,13 +93,14 @@ FABRIC_WIDTH  := $(shell echo '2 * $(FABRIC_EDGE_X) + ($(FABRIC_STAGE_M) + 1) * 
 FABRIC_HEIGHT := $(shell echo '2 * $(FABRIC_EDGE_Y) + $(FABRIC_ROWS) * $(FABRIC_BOX_SIDE) + ($(FABRIC_ROWS) - 1) * $(FABRIC_CHANNEL_Y)' | bc)
 
 ifneq ($(BOX_BLOCK),)
+BOX_CORE_END := $(shell echo '$(FABRIC_BOX_SIDE) - $(CORE_MARGIN)' | bc)
 export DIE_AREA  = 0 0 $(FABRIC_BOX_SIDE) $(FABRIC_BOX_SIDE)
-export CORE_AREA = 25 25 $(shell echo '$(FABRIC_BOX_SIDE) - 25' | bc) $(shell echo '$(FABRIC_BOX_SIDE) - 25' | bc)
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(BOX_CORE_END) $(BOX_CORE_END)
 export IO_CONSTRAINTS = $(SYN_DIR)/io_sides.tcl
 endif
 ifneq ($(FABRIC_TOP),)
 export DIE_AREA  = 0 0 $(FABRIC_WIDTH) $(FABRIC_HEIGHT)
-export CORE_AREA = 25 25 $(shell echo '$(FABRIC_WIDTH) - 25' | bc) $(shell echo '$(FABRIC_HEIGHT) - 25' | bc)
+export CORE_AREA = $(CORE_MARGIN) $(CORE_MARGIN) $(shell echo '$(FABRIC_WIDTH) - $(CORE_MARGIN)' | bc) $(shell echo '$(FABRIC_HEIGHT) - $(CORE_MARGIN)' | bc)
 export IO_CONSTRAINTS = $(SYN_DIR)/io_sides.tcl
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/fabric_floorplan.tcl
 export MACRO_PLACE_HALO = 20 20

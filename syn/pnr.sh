@@ -58,10 +58,12 @@ if ! echo "$runs" | xargs -P "$jobs" -L 1 bash -c 'run "$@"' run; then
 fi
 
 # SIGN-OFF
-# Every layout must meet (syn/summary.sh), and each gate-level check ends with its count.
-bash syn/summary.sh layout uk_fabric_n16 uk_csr_n64 uk_lockstep uk_fault_mgr_n16 \
-  uk_ni_tx_n64 uk_part_ctl_n64 uk_box_n64 uk_ni_rx_n64 || status=1
-for name in uk_min_n8 uk_lockstep; do
+# Every layout of the list must meet (syn/summary.sh), and each gate-level check ends
+# with its count.
+mapfile -t layouts < <(awk '$1 == "layout" { print $2 }' <<< "$runs")
+mapfile -t gate_checks < <(awk '$1 == "gates" { print $2 }' <<< "$runs")
+bash syn/summary.sh layout "${layouts[@]}" || status=1
+for name in "${gate_checks[@]}"; do
   log=$log_dir/gates_$name.log
   echo "gate-level checks of $name:"
   grep -sE '^(PASS|FAIL)|^[0-9]+ passed, [0-9]+ failed' "$log" || echo "no result"
